@@ -413,7 +413,7 @@ next idle, unless the host has written that entry since. A double-bit error in
 the units word rejects the record (reason 5), freezes the underlying from the
 intact index (``FROZEN`` reason 5) and counts ``ECC_OPT_UNCORR``. A double-bit
 error in the index word rejects the record (reason 6), raises
-``OPT_INDEX_LOST`` with the option id, sets ``STATUS.opt_index_lost`` and
+``OPT_INDEX_LOST`` with the option id (ahead of the ``RECORD_REJECTED``), sets ``STATUS.opt_index_lost`` and
 inhibits all hedging until the host clears that bit. The host must rewrite the
 entry and adjust the position before it clears the bit.
 
@@ -487,13 +487,19 @@ Therefore R + (sum of committed v) âˆ’ (sum of adjustments and IOC remainders) Ã
 that was not written by the host.
 
 An op whose result would overflow R (64-bit signed) or N (48-bit signed) is not
-applied. The underlying is frozen (``FROZEN`` reason 3 or 4).
+applied. The underlying is frozen (``FROZEN`` reason 3 or 4). A pending fill
+that was not applied keeps its undo entry, so a later rollback subtracts its
+contribution from the frozen position, which the host restores before it
+unfreezes the underlying. When one op meets several faults, one ``FROZEN``
+event is raised, with the first reason in this order: position uncorrectable,
+residual overflow, net hedge overflow, option units uncorrectable.
 
 A fill is applied to a frozen underlying as usual. A frozen underlying gets no
 order until the host unfreezes it.
 
 A single-bit error in a position entry is corrected, counted
-(``ECC_POS_CORR``) and written back by the op. A double-bit error freezes the
+(``ECC_POS_CORR``) and written back by the op. A position write or a clear
+replaces the word without checking it. A double-bit error freezes the
 underlying, rewrites the entry as zero (R = 0, N = 0), raises ``FROZEN``
 reason 1 and counts ``ECC_POS_UNCORR``. The host must restore the entry with
 ``POS_WRITE`` and then unfreeze it.
@@ -883,7 +889,8 @@ Counters are 32 bits wide and wrap. Their offsets are 0x200 + 4i.
        ``PIPE_ABORTED``, ``PIPE_EVT_DROP``
 
 ECC counters count detections, so an error that is met twice before it is
-written back is counted twice.
+written back is counted twice. An option read with single-bit errors in both of
+its code words counts once.
 
 Commands
 ~~~~~~~~
