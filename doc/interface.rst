@@ -613,7 +613,15 @@ Default build (coalescing)
 
 Each underlying has at most one unstarted order. Every decision for that
 underlying replaces it, and a decision of no order withdraws it. An underlying
-keeps its place in the queue while its order is replaced.
+keeps its place in the queue while its order is replaced. When a withdrawn
+order comes back before its old place has reached the head of the queue, it
+may keep that place or go to the tail, so the start order between it and the
+orders queued after it is free.
+
+A single-bit error in an unstarted order or in the queue of underlyings is
+corrected and counted (``ECC_ORD_CORR``). An uncorrectable order word drops
+that order (``ECC_ORD_UNCORR``), and the next decision for its underlying
+queues it again.
 
 Decisions that were taken before an order started still count the old in-flight
 units, so decisions for the started underlying that were taken before its start

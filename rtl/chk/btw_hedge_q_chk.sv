@@ -1,0 +1,174 @@
+// only some fields of the order and decision structs are checked
+// verilator lint_off UNUSEDSIGNAL
+module btw_hedge_q_chk
+  import btw_pkg::*;
+#(
+    parameter bit Coalesce = 1'b1
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               dec_valid,
+    input btw_decision_t                      decision,
+    input logic                               inflight_busy,
+    input logic                               inflight_set,
+    input btw_inflight_t                      inflight,
+    input logic                               start,
+    input btw_order_t                         order,
+    input logic                               busy,
+    input logic                               done,
+    input logic                               done_commit,
+    input logic                               hop_valid,
+    input btw_hedge_op_t                      hop_op,
+    input logic                               gap_inhibit,
+    input logic                               host_inhibit,
+    input logic                               kill,
+    input logic                               arm,
+    input logic                               armed,
+    input logic                               clordid_write,
+    input logic          [  ClOrdIdWidth-1:0] clordid_value,
+    input logic          [  ClOrdIdWidth-1:0] clordid_next,
+    input logic                               init_busy,
+    input logic                               uncorr_inc,
+    input logic          [NumUnderlyings-1:0] order_valid,
+    input logic          [NumUnderlyings-1:0] order_queued,
+    input logic          [        UndWidth:0] fifo_count,
+    input logic                               read_loaded,
+    input logic                               head_loaded
+);
+
+  logic [ClOrdIdWidth-1:0] expected_clordid;
+  logic entry_lost;
+
+  function automatic logic signed [OrderUnitsWidth-1:0] signed_units(
+      input logic sell, input logic [OrderQtyWidth-1:0] qty);
+    return sell ? OrderUnitsWidth'(qty) : -OrderUnitsWidth'(qty);
+  endfunction
+
+  // start conditions, as seen in the deciding cycle
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> $past(
+      armed && !gap_inhibit && !host_inhibit && !busy && !inflight_busy && !kill
+  ))
+  else $error("btw_hedge_q_chk: start while disarmed, inhibited, busy or killed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy)
+  else $error("btw_hedge_q_chk: start while a message is in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> !start)
+  else $error("btw_hedge_q_chk: starts in consecutive cycles");
+
+  // start side effects
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_set == start)
+  else $error("btw_hedge_q_chk: in-flight set disagrees with start");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> hop_valid && hop_op.kind == OP_START && hop_op.und == order.und &&
+      hop_op.units == order.units && inflight.und == order.und && inflight.units == order.units)
+  else $error("btw_hedge_q_chk: start op or in-flight order differs from the order");
+
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> order.units == signed_units(
+      order.sell, order.qty
+  ))
+  else $error("btw_hedge_q_chk: order units %0d disagree with side and quantity", order.units);
+
+  // evaluations replace the starts of voided orders in the slim build only
+  if (Coalesce) begin : g_no_eval
+    assert property (@(posedge clk) disable iff (!rst_n) hop_valid |-> start)
+    else $error("btw_hedge_q_chk: op %0d without a start", hop_op.kind);
+  end else begin : g_eval
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hop_valid && !start |-> hop_op.kind == OP_EVAL && hop_op.units == '0)
+    else $error("btw_hedge_q_chk: unexpected op %0d", hop_op.kind);
+  end
+
+  // decisions are expected to carry units that match side and quantity
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid && decision.order |-> decision.units == signed_units(
+      decision.sell, decision.qty
+  ))
+  else $error("btw_hedge_q_chk: decision units disagree with side and quantity");
+
+  // client order ids
+  always_ff @(posedge clk) begin
+    if (!rst_n) expected_clordid <= '0;
+    else if (clordid_write) expected_clordid <= clordid_value;
+    else if (done && done_commit) expected_clordid <= expected_clordid + 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) clordid_next == expected_clordid)
+  else
+    $error(
+        "btw_hedge_q_chk: next client order id %0d, expected %0d", clordid_next, expected_clordid
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> order.clordid == $past(
+      clordid_next
+  ))
+  else $error("btw_hedge_q_chk: order carries id %0d", order.clordid);
+
+  // arming
+  assert property (@(posedge clk) !rst_n |=> !armed)
+  else $error("btw_hedge_q_chk: armed after reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) kill |=> !armed && !start)
+  else $error("btw_hedge_q_chk: armed or started after a kill");
+
+  assert property (@(posedge clk) disable iff (!rst_n) arm && !kill |=> armed)
+  else $error("btw_hedge_q_chk: arm ignored");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !init_busy)
+  else $error("btw_hedge_q_chk: init_busy raised");
+
+  // queue bookkeeping
+  assert property (@(posedge clk) disable iff (!rst_n) (order_valid & ~order_queued) == '0)
+  else $error("btw_hedge_q_chk: an order is valid but not queued");
+
+  assert property (@(posedge clk) disable iff (!rst_n) kill |=> order_queued == '0)
+  else $error("btw_hedge_q_chk: orders left after a kill");
+
+  // an uncorrectable FIFO word loses its underlying, so the count check stops there
+  always_ff @(posedge clk) begin
+    if (!rst_n) entry_lost <= 1'b0;
+    else if (uncorr_inc) entry_lost <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || entry_lost || uncorr_inc) $countones(
+      order_queued
+  ) == int'(fifo_count) + int'(read_loaded) + int'(head_loaded))
+  else $error("btw_hedge_q_chk: queued bits and FIFO occupancy disagree");
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+bind btw_hedge_q btw_hedge_q_chk #(
+    .Coalesce(Coalesce)
+) u_hedge_q_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .dec_valid    (dec.valid),
+    .decision     (dec.decision),
+    .inflight_busy(dec.inflight_busy),
+    .inflight_set (dec.inflight_set),
+    .inflight     (dec.inflight),
+    .start        (ord.start),
+    .order        (ord.order),
+    .busy         (ord.busy),
+    .done         (ord.done),
+    .done_commit  (ord.done_commit),
+    .hop_valid    (hop.valid),
+    .hop_op       (hop.op),
+    .gap_inhibit  (gap_inhibit),
+    .host_inhibit (host_inhibit),
+    .kill         (kill),
+    .arm          (arm),
+    .armed        (armed),
+    .clordid_write(clordid_write),
+    .clordid_value(clordid_value),
+    .clordid_next (clordid_next),
+    .init_busy    (init_busy),
+    .uncorr_inc   (uncorr_inc),
+    .order_valid  (order_valid),
+    .order_queued (order_queued),
+    .fifo_count   (fifo_count),
+    .read_loaded  (read_loaded),
+    .head_loaded  (head_loaded)
+);
