@@ -31,10 +31,11 @@ state:
   (``STATUS.init_busy`` is set until the clear ends, after at most 20,000
   cycles).
 
-A reset in mid-traffic discards everything in flight. A frame that was being
-received is lost (the MAC keeps sending; the receive logic resynchronizes at
-the next frame start after ``tready`` rises, so the rest of the interrupted
-frame is ignored). A message that was partly sent is never completed. Because
+A reset in mid-traffic discards everything in flight. Because a line cannot
+tell whether the reset fell inside a frame, it ignores every beat after reset
+up to and including the next ``tlast`` beat. The frame in progress at the reset,
+or the first frame after it when the reset fell between frames, is lost
+without being counted. A message that was partly sent is never completed. Because
 the TCP engine is not reset with this block, the first egress beat after every
 reset is a lone abort beat (``tlast`` = 1, ``tuser`` = 1), which makes the TCP
 engine discard any message fragment it still holds. The TCP engine must accept
@@ -274,7 +275,12 @@ these holds, and the first matching row's counter is incremented:
      - a non-zero UDP checksum that does not verify
 
 A frame that ends early issues its verdict when it ends. Records whose quantity
-did not complete are never issued.
+did not complete are never issued, and neither is a record whose quantity
+completes in the frame's last beat, because such a frame always fails the
+length check (when that record would have been the frame's first, the frame
+counts as ``RX_DROP_SHORT``). A header field is checked once it has fully
+arrived, so a frame cut before a faulty field counts as ``RX_DROP_SHORT``. The
+reserved flag of the IPv4 header is ignored like DF.
 
 A record whose option id is 16,384 or more, whose side is above 1, or whose
 quantity is zero or above 524,287 still consumes its sequence number in the
