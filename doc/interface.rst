@@ -31,11 +31,14 @@ state:
   (``STATUS.init_busy`` is set until the clear ends, after at most 20,000
   cycles).
 
-A reset in mid-traffic discards everything in flight. Because a line cannot
-tell whether the reset fell inside a frame, it ignores every beat after reset
-up to and including the next ``tlast`` beat. The frame in progress at the reset,
-or the first frame after it when the reset fell between frames, is lost
-without being counted. A message that was partly sent is never completed. Because
+A reset in mid-traffic discards everything in flight. A line cannot tell
+whether the reset fell inside a frame, so after reset it ignores beats until it
+sees a cycle without ``tvalid`` or a beat with ``tlast`` (accepted or not,
+including the cycles in which ``tready`` is still low). The next beat starts a
+frame. A line whose MAC is idle for a cycle around the reset therefore loses
+nothing. When a frame was cut by the reset, its remaining beats are ignored
+up to its ``tlast``, unless the MAC pauses inside it, in which case the rest is
+parsed as a frame and dropped by the header checks. A message that was partly sent is never completed. Because
 the TCP engine is not reset with this block, the first egress beat after every
 reset is a lone abort beat (``tlast`` = 1, ``tuser`` = 1), which makes the TCP
 engine discard any message fragment it still holds. The TCP engine must accept

@@ -119,7 +119,8 @@ module btw_rx_parse
   assign live     = accept && !hunt;
   assign start    = live && !in_frame;
 
-  // after a reset the line may be mid-frame, and beats are skipped up to the next tlast
+  // After a reset the line may be mid-frame. A cycle without a beat, or a tlast
+  // beat whether accepted or not, marks the next beat as a frame start.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_q   <= 1'b0;
@@ -128,7 +129,7 @@ module btw_rx_parse
       port_beat <= '0;
     end else begin
       ready_q <= 1'b1;
-      if (accept && s_tlast) hunt <= 1'b0;
+      if (!s_tvalid || s_tlast) hunt <= 1'b0;
       if (live) begin
         in_frame <= !s_tlast;
         if (s_tlast) port_beat <= '0;

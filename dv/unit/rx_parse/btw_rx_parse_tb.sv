@@ -108,6 +108,8 @@ module btw_rx_parse_tb;
     s_tuser = last ? f.user : 1'($urandom_range(1, 0));
     if (ready_expected && rst_n) begin
       model.beat(cycle, word, keep, last, last && f.user, driven_cfg, init_busy);
+    end else if (rst_n && last) begin
+      model.boundary_seen();
     end
     beat_number++;
     if (last) current = null;
@@ -166,7 +168,10 @@ module btw_rx_parse_tb;
     end
   endfunction
 
-  always @(negedge clk) step();
+  always @(negedge clk) begin
+    step();
+    if (rst_n && !s_tvalid) model.boundary_seen();
+  end
 
   // test helpers
   function automatic rx_frame make(fault_e fault = FAULT_NONE);
@@ -390,7 +395,7 @@ module btw_rx_parse_tb;
     drain("bubbles");
   endtask
 
-  // resets cut frames at every stage, and the line then waits for the next tlast
+  // resets cut frames at every stage, and the line then waits for a frame boundary
   task automatic test_resets();
     int cut_beats[$] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 12, 13, 20, 30, 35};
     foreach (cut_beats[i]) begin

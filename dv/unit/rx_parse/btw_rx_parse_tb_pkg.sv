@@ -664,6 +664,11 @@ package btw_rx_parse_tb_pkg;
       in_frame = 0;
     endfunction
 
+    // a cycle without a beat, or a tlast beat that was not accepted, ends the hunt
+    function void boundary_seen();
+      hunting = 0;
+    endfunction
+
     function void beat(longint cycle, logic [63:0] word, logic [7:0] keep, bit last, bit user,
                        rx_config cfg, bit init);
       header_t h;
