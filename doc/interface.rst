@@ -644,7 +644,8 @@ Slim build
 An unstarted order keeps the quantity with which it was queued, and later
 decisions for its underlying are ignored until its message commits or aborts.
 An undo or an abort on that underlying voids the unstarted order, and when its
-turn comes an evaluation is issued instead of a start.
+turn comes an evaluation is issued instead of a start (as a start op with no
+units, which no host command waits for).
 
 Kill and arm
 ~~~~~~~~~~~~

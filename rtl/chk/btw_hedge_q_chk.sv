@@ -76,7 +76,7 @@ module btw_hedge_q_chk
     else $error("btw_hedge_q_chk: op %0d without a start", hop_op.kind);
   end else begin : g_eval
     assert property (@(posedge clk) disable iff (!rst_n)
-        hop_valid && !start |-> hop_op.kind == OP_EVAL && hop_op.units == '0)
+        hop_valid && !start |-> hop_op.kind == OP_START && hop_op.units == '0)
     else $error("btw_hedge_q_chk: unexpected op %0d", hop_op.kind);
   end
 

@@ -377,7 +377,9 @@ module btw_hedge_q
       ord.order.instrument <= start_word.instrument;
       ord.order.clordid <= clordid_next;
       hop.valid <= start_now || head_eval;
-      hop.op.kind <= start_now ? OP_START : OP_EVAL;
+      // a voided order's evaluation goes as a start op with no units, because an
+      // evaluate op would be answered to the host
+      hop.op.kind <= OP_START;
       hop.op.und <= start_und;
       hop.op.units <= start_now ? start_units : '0;
       dec.inflight_set <= start_now;

@@ -521,7 +521,7 @@ module btw_orders_tb;
     end
 
     // starts and evaluations
-    eval_seen = hop_start.valid && hop_start.op.kind == OP_EVAL;
+    eval_seen = hop_start.valid && hop_start.op.kind == OP_START && !ord.start;
     if (ord.start || eval_seen) begin
       check(cand_valid, "start or evaluation not allowed");
       if (cand_valid) begin
@@ -561,7 +561,7 @@ module btw_orders_tb;
           responses.push_back('{due: cycle + ResponseLatency, kind: OP_START, und: cand_und});
         end else begin
           cov_eval++;
-          responses.push_back('{due: cycle + ResponseLatency, kind: OP_EVAL, und: cand_und});
+          responses.push_back('{due: cycle + ResponseLatency, kind: OP_START, und: cand_und});
         end
         if (cand_must) begin
           if (ready_at == cycle - 1 && q_enq_time[cand_und] == cycle - 1) cov_bypass_exact++;
