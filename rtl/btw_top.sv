@@ -4,106 +4,106 @@ module btw_top
     parameter bit LineBEnable = 1'b1,
     parameter bit Coalesce    = 1'b1
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input logic clk,
+    input logic rst_n,
 
-    input  logic [63:0]                rxa_tdata,
-    input  logic [7:0]                 rxa_tkeep,
-    input  logic                       rxa_tvalid,
-    input  logic                       rxa_tlast,
-    input  logic                       rxa_tuser,
-    output logic                       rxa_tready,
+    input  logic [63:0] rxa_tdata,
+    input  logic [ 7:0] rxa_tkeep,
+    input  logic        rxa_tvalid,
+    input  logic        rxa_tlast,
+    input  logic        rxa_tuser,
+    output logic        rxa_tready,
 
-    input  logic [63:0]                rxb_tdata,
-    input  logic [7:0]                 rxb_tkeep,
-    input  logic                       rxb_tvalid,
-    input  logic                       rxb_tlast,
-    input  logic                       rxb_tuser,
-    output logic                       rxb_tready,
+    input  logic [63:0] rxb_tdata,
+    input  logic [ 7:0] rxb_tkeep,
+    input  logic        rxb_tvalid,
+    input  logic        rxb_tlast,
+    input  logic        rxb_tuser,
+    output logic        rxb_tready,
 
-    output logic [63:0]                tx_tdata,
-    output logic [7:0]                 tx_tkeep,
-    output logic                       tx_tvalid,
-    output logic                       tx_tlast,
-    output logic                       tx_tuser,
-    input  logic                       tx_tready,
+    output logic [63:0] tx_tdata,
+    output logic [ 7:0] tx_tkeep,
+    output logic        tx_tvalid,
+    output logic        tx_tlast,
+    output logic        tx_tuser,
+    input  logic        tx_tready,
 
-    input  logic [HostAddrWidth-1:0]   s_axil_awaddr,
+    input  logic [  HostAddrWidth-1:0] s_axil_awaddr,
     input  logic                       s_axil_awvalid,
     output logic                       s_axil_awready,
-    input  logic [HostDataWidth-1:0]   s_axil_wdata,
+    input  logic [  HostDataWidth-1:0] s_axil_wdata,
     input  logic [HostDataWidth/8-1:0] s_axil_wstrb,
     input  logic                       s_axil_wvalid,
     output logic                       s_axil_wready,
-    output logic [1:0]                 s_axil_bresp,
+    output logic [                1:0] s_axil_bresp,
     output logic                       s_axil_bvalid,
     input  logic                       s_axil_bready,
-    input  logic [HostAddrWidth-1:0]   s_axil_araddr,
+    input  logic [  HostAddrWidth-1:0] s_axil_araddr,
     input  logic                       s_axil_arvalid,
     output logic                       s_axil_arready,
-    output logic [HostDataWidth-1:0]   s_axil_rdata,
-    output logic [1:0]                 s_axil_rresp,
+    output logic [  HostDataWidth-1:0] s_axil_rdata,
+    output logic [                1:0] s_axil_rresp,
     output logic                       s_axil_rvalid,
     input  logic                       s_axil_rready,
 
-    output logic                       irq
+    output logic irq
 );
 
   // unit connections
-  btw_rec_if      rec_a ();
-  btw_rec_if      rec_b ();
-  btw_lkp_if      lkp ();
-  btw_win_if      fill ();
-  btw_op_if       op ();
-  btw_dec_if      dec ();
-  btw_hop_if      hop_start ();
-  btw_hop_if      hop_done ();
-  btw_ord_if      ord ();
-  btw_dep_if      dep ();
-  btw_evt_if      evt_win ();
-  btw_evt_if      evt_pos ();
-  btw_evt_if      evt_lot ();
-  btw_evt_if      evt_tx ();
-  btw_host_if     host ();
+  btw_rec_if rec_a ();
+  btw_rec_if rec_b ();
+  btw_lkp_if lkp ();
+  btw_win_if fill ();
+  btw_op_if op ();
+  btw_dec_if dec ();
+  btw_hop_if hop_start ();
+  btw_hop_if hop_done ();
+  btw_ord_if ord ();
+  btw_dep_if dep ();
+  btw_evt_if evt_win ();
+  btw_evt_if evt_pos ();
+  btw_evt_if evt_lot ();
+  btw_evt_if evt_tx ();
+  btw_host_if host ();
   btw_opt_host_if opt_host ();
-  btw_ses_if      ses ();
+  btw_ses_if ses ();
 
   // configuration and status
-  btw_rx_line_cfg_t                  rx_cfg_a;
-  btw_rx_line_cfg_t                  rx_cfg_b;
-  logic [NumSessions-1:0][31:0]      session_id;
-  logic [GapTimerWidth-1:0]          gap_timer;
-  logic [15:0]                       scrub_interval;
-  btw_tpl_cfg_t                      tpl;
-  logic                              kill;
-  logic                              arm;
-  logic                              armed;
-  logic                              clordid_write;
-  logic [ClOrdIdWidth-1:0]           clordid_value;
-  logic [ClOrdIdWidth-1:0]           clordid_next;
-  logic                              gap_inhibit;
-  logic                              host_inhibit;
-  logic                              msg_in_flight;
-  logic [NumSessions-1:0][1:0]       session_state;
+  btw_rx_line_cfg_t                           rx_cfg_a;
+  btw_rx_line_cfg_t                           rx_cfg_b;
+  logic             [  NumSessions-1:0][31:0] session_id;
+  logic             [GapTimerWidth-1:0]       gap_timer;
+  logic             [             15:0]       scrub_interval;
+  btw_tpl_cfg_t                               tpl;
+  logic                                       kill;
+  logic                                       arm;
+  logic                                       armed;
+  logic                                       clordid_write;
+  logic             [ ClOrdIdWidth-1:0]       clordid_value;
+  logic             [ ClOrdIdWidth-1:0]       clordid_next;
+  logic                                       gap_inhibit;
+  logic                                       host_inhibit;
+  logic                                       msg_in_flight;
+  logic             [  NumSessions-1:0][ 1:0] session_state;
 
   // post-reset clear
-  logic opt_init_busy;
-  logic pos_init_busy;
-  logic lot_init_busy;
-  logic queue_init_busy;
-  logic init_busy;
+  logic                                       opt_init_busy;
+  logic                                       pos_init_busy;
+  logic                                       lot_init_busy;
+  logic                                       queue_init_busy;
+  logic                                       init_busy;
 
   // counter strobes
-  logic [RxCounters-1:0]   rx_cnt_a;
-  logic [RxCounters-1:0]   rx_cnt_b;
-  logic [WinCounters-1:0]  win_cnt;
-  logic [EccCounters-1:0]  ecc_cnt;
-  logic [PipeCounters-1:0] pipe_cnt;
+  logic             [   RxCounters-1:0]       rx_cnt_a;
+  logic             [   RxCounters-1:0]       rx_cnt_b;
+  logic             [  WinCounters-1:0]       win_cnt;
+  logic             [  EccCounters-1:0]       ecc_cnt;
+  logic             [ PipeCounters-1:0]       pipe_cnt;
 
   assign init_busy = opt_init_busy | pos_init_busy | lot_init_busy | queue_init_busy;
 
   // the controller counts its own event queue faults and drops
-  assign ecc_cnt[CNT_ECC_EVQ_CORR]   = 1'b0;
+  assign ecc_cnt[CNT_ECC_EVQ_CORR] = 1'b0;
   assign ecc_cnt[CNT_ECC_EVQ_UNCORR] = 1'b0;
   assign pipe_cnt[CNT_PIPE_EVT_DROP] = 1'b0;
 
@@ -146,12 +146,16 @@ module btw_top
         .cnt_inc   (rx_cnt_b)
     );
   end else begin : g_no_line_b
-    assign rxb_tready    = 1'b0;
+    // line B's inputs and configuration are ignored
+    logic unused_line_b;
+
+    assign unused_line_b   = ^{rxb_tdata, rxb_tkeep, rxb_tvalid, rxb_tlast, rxb_tuser, rx_cfg_b};
+    assign rxb_tready      = 1'b0;
     assign rec_b.rec_valid = 1'b0;
-    assign rec_b.rec     = '0;
+    assign rec_b.rec       = '0;
     assign rec_b.vrd_valid = 1'b0;
-    assign rec_b.vrd     = VRD_OK;
-    assign rx_cnt_b      = '0;
+    assign rec_b.vrd       = VRD_OK;
+    assign rx_cnt_b        = '0;
   end
 
   btw_seq_win #(

@@ -1,0 +1,67 @@
+BUILD ?= build
+BUILD_DIR := $(abspath $(BUILD))
+SEED ?= 1
+
+include tools/tools.mk
+
+RTL_F := rtl/btw.f
+CHK_F := rtl/btw_chk.f
+MACROS_F := rtl/macros/btw_macros.f
+
+BUILDS := default slim
+PARAMS_default := -GLineBEnable=1 -GCoalesce=1
+PARAMS_slim := -GLineBEnable=0 -GCoalesce=0
+
+UNIT_TESTS := unit-common unit-rx_parse unit-seq_win unit-pos_mac unit-lot_round unit-orders unit-ctrl
+
+.PHONY: all lint test elab model synth pnr check-tools clean \
+	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%)
+
+all: lint test elab
+
+check-tools:
+	@for tool in verilator slang gcc $(firstword $(SIM_RUN)) $(firstword $(ELAB_LINT)); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+# lint: every build, RTL and bound checkers, warnings are errors
+lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
+
+$(BUILDS:%=lint-verilator-%): lint-verilator-%:
+	verilator --lint-only -Wall rtl/lint.vlt -f $(MACROS_F) -f $(RTL_F) -f $(CHK_F) \
+		--top-module btw_top $(PARAMS_$*)
+
+$(BUILDS:%=lint-slang-%): lint-slang-%:
+	slang --quiet -Weverything -Wno-unused -Wno-padding -Wno-implicit-conv \
+		-f $(MACROS_F) -f $(RTL_F) -f $(CHK_F) --top btw_top $(PARAMS_$*)
+
+# elab: the synthesis front end refuses latches, loops, undriven and multiply driven nets
+elab: $(BUILDS:%=elab-%)
+
+$(BUILDS:%=elab-%): elab-%:
+	@mkdir -p $(BUILD_DIR)/elab-$*
+	$(ELAB_LINT) --top btw_top $(PARAMS_$*) \
+		$(foreach f,$(shell grep -v '^#' $(MACROS_F)),--ours $(f)) \
+		-f $(RTL_F) > $(BUILD_DIR)/elab-$*/elab.log 2>&1 \
+		|| { cat $(BUILD_DIR)/elab-$*/elab.log; exit 1; }
+	@echo "elab-$*: passed"
+
+# test: unit tests, then the top-level regression in both simulators
+test: $(UNIT_TESTS) tb-regress
+
+-include dv/unit/common/common.mk
+-include dv/unit/rx_parse/rx_parse.mk
+-include dv/unit/seq_win/seq_win.mk
+-include dv/unit/pos_mac/pos_mac.mk
+-include dv/unit/lot_round/lot_round.mk
+-include dv/unit/orders/orders.mk
+-include dv/unit/ctrl/ctrl.mk
+-include dv/tb.mk
+-include tools/synth.mk
+
+# protocol models, run outside continuous integration
+model:
+	$(MAKE) -C model BUILD=$(BUILD_DIR)/model
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,14 @@
+bind btw_fifo btw_fifo_chk #(
+    .Width(Width),
+    .Depth(Depth)
+) u_fifo_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (push),
+    .push_data(push_data),
+    .full     (full),
+    .pop      (pop),
+    .pop_data (pop_data),
+    .empty    (empty),
+    .count    (count)
+);

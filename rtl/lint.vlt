@@ -1,0 +1,5 @@
+`verilator_config
+// the package and the interfaces serve every unit and both builds, so some
+// constants and interface signals are unused in any one build
+lint_off -rule UNUSEDPARAM -file "*rtl/btw_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/units/btw_win_pkg.sv"
