@@ -122,30 +122,30 @@ package btw_pkg;
   } btw_win_kind_e;
 
   typedef struct packed {
-    btw_win_kind_e        kind;
-    logic                 line;
-    logic                 pending;
-    logic                 replay;
-    logic [SlotWidth-1:0] slot;
-    logic [SeqWidth-1:0]  seq;
-    logic [OptIdWidth-1:0] opt_id;
-    logic                 sell;
+    btw_win_kind_e          kind;
+    logic                   line;
+    logic                   pending;
+    logic                   replay;
+    logic [SlotWidth-1:0]   slot;
+    logic [SeqWidth-1:0]    seq;
+    logic [OptIdWidth-1:0]  opt_id;
+    logic                   sell;
     logic [QtyMagWidth-1:0] qty;
-    btw_reject_e          reject;
-    logic [15:0]          opt_id_low;
-    logic [7:0]           side_raw;
-    logic [23:0]          qty_low;
+    btw_reject_e            reject;
+    logic [15:0]            opt_id_low;
+    logic [7:0]             side_raw;
+    logic [23:0]            qty_low;
   } btw_win_item_t;
 
   // option table entry; the underlying index has its own code word
   typedef struct packed {
-    logic                  valid;
-    logic [UndWidth-1:0]   und;
+    logic                valid;
+    logic [UndWidth-1:0] und;
   } btw_opt_index_t;
 
   typedef struct packed {
     btw_opt_index_t        index;
-    logic [UnitsWidth-1:0] units;
+    logic [UnitsWidth-1:0] hedge_units;
   } btw_opt_entry_t;
 
   localparam int OptIndexBits = $bits(btw_opt_index_t);
@@ -218,19 +218,19 @@ package btw_pkg;
 
   // host op into the position pipeline
   typedef struct packed {
-    btw_op_kind_e                     kind;
-    logic [UndWidth-1:0]              und;
-    logic signed [ResidualWidth-1:0]  value;
-    logic signed [NetHedgeWidth-1:0]  net_hedge;
-    btw_lot_entry_t                   lot;
-    btw_lot_reject_e                  lot_reject;
+    btw_op_kind_e                    kind;
+    logic [UndWidth-1:0]             und;
+    logic signed [ResidualWidth-1:0] value;
+    logic signed [NetHedgeWidth-1:0] net_hedge;
+    btw_lot_entry_t                  lot;
+    btw_lot_reject_e                 lot_reject;
   } btw_host_op_t;
 
   // start, commit and abort ops from the order side
   typedef struct packed {
     btw_op_kind_e                      kind;
     logic [UndWidth-1:0]               und;
-    logic signed [OrderUnitsWidth-1:0] units;
+    logic signed [OrderUnitsWidth-1:0] amount;
   } btw_hedge_op_t;
 
   // why an underlying froze
@@ -256,7 +256,7 @@ package btw_pkg;
     btw_op_kind_e                      kind;
     logic [UndWidth-1:0]               und;
     btw_pos_entry_t                    pos;
-    logic signed [OrderUnitsWidth-1:0] units;
+    logic signed [OrderUnitsWidth-1:0] amount;
     btw_freeze_e                       freeze;
   } btw_op_late_t;
 
@@ -268,7 +268,7 @@ package btw_pkg;
     logic                              sell;
     logic [LotWidth-1:0]               lots;
     logic [OrderQtyWidth-1:0]          qty;
-    logic signed [OrderUnitsWidth-1:0] units;
+    logic signed [OrderUnitsWidth-1:0] amount;
     logic [InstrWidth-1:0]             instrument;
     logic [StartCountWidth-1:0]        start_count;
   } btw_decision_t;
@@ -276,7 +276,7 @@ package btw_pkg;
   // in-flight order, set at start and cleared by its commit or abort op
   typedef struct packed {
     logic [UndWidth-1:0]               und;
-    logic signed [OrderUnitsWidth-1:0] units;
+    logic signed [OrderUnitsWidth-1:0] amount;
   } btw_inflight_t;
 
   // order handed to the message builder
@@ -284,7 +284,7 @@ package btw_pkg;
     logic [UndWidth-1:0]               und;
     logic                              sell;
     logic [OrderQtyWidth-1:0]          qty;
-    logic signed [OrderUnitsWidth-1:0] units;
+    logic signed [OrderUnitsWidth-1:0] amount;
     logic [InstrWidth-1:0]             instrument;
     logic [ClOrdIdWidth-1:0]           clordid;
   } btw_order_t;
@@ -297,17 +297,17 @@ package btw_pkg;
 
   // host command results from the op pipeline
   typedef enum logic [1:0] {
-    RES_OK          = 2'd0,
-    RES_REJECTED    = 2'd1
+    RES_OK       = 2'd0,
+    RES_REJECTED = 2'd1
   } btw_result_e;
 
   typedef struct packed {
-    btw_op_kind_e   kind;
+    btw_op_kind_e        kind;
     logic [UndWidth-1:0] und;
-    btw_result_e    result;
-    btw_pos_entry_t pos;
-    logic           frozen;
-    btw_lot_entry_t lot;
+    btw_result_e         result;
+    btw_pos_entry_t      pos;
+    logic                frozen;
+    btw_lot_entry_t      lot;
   } btw_host_rsp_t;
 
   // events
@@ -402,14 +402,14 @@ package btw_pkg;
   } btw_field_cfg_t;
 
   typedef struct packed {
-    logic [TplBytes-1:0][7:0]  bytes;
-    logic [7:0]                length;
-    logic [7:0]                buy_code;
-    logic [7:0]                sell_code;
-    btw_field_cfg_t            side;
-    btw_field_cfg_t            qty;
-    btw_field_cfg_t            clordid;
-    btw_field_cfg_t            instrument;
+    logic [TplBytes-1:0][7:0] bytes;
+    logic [7:0]               length;
+    logic [7:0]               buy_code;
+    logic [7:0]               sell_code;
+    btw_field_cfg_t           side;
+    btw_field_cfg_t           qty;
+    btw_field_cfg_t           clordid;
+    btw_field_cfg_t           instrument;
   } btw_tpl_cfg_t;
 
 endpackage

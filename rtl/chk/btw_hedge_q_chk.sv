@@ -62,13 +62,13 @@ module btw_hedge_q_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       start |-> hop_valid && hop_op.kind == OP_START && hop_op.und == order.und &&
-      hop_op.units == order.units && inflight.und == order.und && inflight.units == order.units)
+      hop_op.amount == order.amount && inflight.und == order.und && inflight.amount == order.amount)
   else $error("btw_hedge_q_chk: start op or in-flight order differs from the order");
 
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> order.units == signed_units(
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> order.amount == signed_units(
       order.sell, order.qty
   ))
-  else $error("btw_hedge_q_chk: order units %0d disagree with side and quantity", order.units);
+  else $error("btw_hedge_q_chk: order units %0d disagree with side and quantity", order.amount);
 
   // evaluations replace the starts of voided orders in the slim build only
   if (Coalesce) begin : g_no_eval
@@ -76,13 +76,13 @@ module btw_hedge_q_chk
     else $error("btw_hedge_q_chk: op %0d without a start", hop_op.kind);
   end else begin : g_eval
     assert property (@(posedge clk) disable iff (!rst_n)
-        hop_valid && !start |-> hop_op.kind == OP_START && hop_op.units == '0)
+        hop_valid && !start |-> hop_op.kind == OP_START && hop_op.amount == '0)
     else $error("btw_hedge_q_chk: unexpected op %0d", hop_op.kind);
   end
 
   // decisions are expected to carry units that match side and quantity
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid && decision.order |-> decision.units == signed_units(
+      dec_valid && decision.order |-> decision.amount == signed_units(
       decision.sell, decision.qty
   ))
   else $error("btw_hedge_q_chk: decision units disagree with side and quantity");

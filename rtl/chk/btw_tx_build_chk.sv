@@ -110,14 +110,14 @@ module btw_tx_build_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) done |-> done_commit == !$past(
       m_tuser
-  ) && done_und == order_q.und && hop_op.und == order_q.und && hop_op.units == order_q.units &&
+  ) && done_und == order_q.und && hop_op.und == order_q.und && hop_op.amount == order_q.amount &&
       hop_op.kind == (done_commit ? OP_COMMIT : OP_ABORT))
   else $error("btw_tx_build_chk: completion op does not match the order");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       done |-> event_data.w0[31:24] == (done_commit ? EVT_MSG_COMMIT : EVT_MSG_ABORT) &&
       event_data.w0[9:0] == order_q.und && event_data.w1 == order_q.clordid &&
-      event_data.w2 == order_q.units[31:0] && event_data.w3 == order_q.instrument)
+      event_data.w2 == order_q.amount[31:0] && event_data.w3 == order_q.instrument)
   else $error("btw_tx_build_chk: completion event does not match the order");
 
 endmodule

@@ -202,7 +202,7 @@ module btw_hedge_q
   assign start_word = start_from_dec ? decision_word : head_word;
   assign head_units = head_word.sell ? OrderUnitsWidth'(head_word.qty) :
       -OrderUnitsWidth'(head_word.qty);
-  assign start_units = start_from_dec ? decision.units : head_units;
+  assign start_units = start_from_dec ? decision.amount : head_units;
 
   // queue placement
   assign enqueue = dec_set && !dec_queued && !bypass_start;
@@ -373,7 +373,7 @@ module btw_hedge_q
       ord.order.und <= start_und;
       ord.order.sell <= start_word.sell;
       ord.order.qty <= start_word.qty;
-      ord.order.units <= start_units;
+      ord.order.amount <= start_units;
       ord.order.instrument <= start_word.instrument;
       ord.order.clordid <= clordid_next;
       hop.valid <= start_now || head_eval;
@@ -381,10 +381,10 @@ module btw_hedge_q
       // evaluate op would be answered to the host
       hop.op.kind <= OP_START;
       hop.op.und <= start_und;
-      hop.op.units <= start_now ? start_units : '0;
+      hop.op.amount <= start_now ? start_units : '0;
       dec.inflight_set <= start_now;
       dec.inflight.und <= start_und;
-      dec.inflight.units <= start_units;
+      dec.inflight.amount <= start_units;
     end
   end
 

@@ -98,7 +98,7 @@ module btw_opt_tbl
   btw_secded_enc #(
       .DataWidth(UnitsWidth)
   ) u_host_units_enc (
-      .data(host.entry.units),
+      .data(host.entry.hedge_units),
       .code(host_units_code)
   );
 
@@ -182,7 +182,7 @@ module btw_opt_tbl
       .DataWidth(UnitsWidth)
   ) u_units_dec (
       .code      (units_code),
-      .data      (read_entry.units),
+      .data      (read_entry.hedge_units),
       .single_err(units_single),
       .double_err(units_double)
   );
@@ -197,7 +197,7 @@ module btw_opt_tbl
   btw_secded_enc #(
       .DataWidth(UnitsWidth)
   ) u_fix_units_enc (
-      .data(read_entry.units),
+      .data(read_entry.hedge_units),
       .code(units_fixed)
   );
 

@@ -146,7 +146,7 @@ module btw_pos_mac
       .alloc_line   (item.line),
       .alloc_und    (lkp.rsp.entry.index.und),
       .alloc_qty    (fill_qty),
-      .alloc_units  (lkp.rsp.entry.units),
+      .alloc_units  (lkp.rsp.entry.hedge_units),
       .alloc_ok     (alloc_ok),
       .alloc_idx    (alloc_idx),
       .verdict_valid(verdict_item),
@@ -197,11 +197,11 @@ module btw_pos_mac
     end else if (grant_done) begin
       issue_kind  = done_head.kind;
       issue_und   = done_head.und;
-      issue_value = ResidualWidth'($signed(done_head.units));
+      issue_value = ResidualWidth'($signed(done_head.amount));
     end else if (grant_start) begin
       issue_kind  = start_head.kind;
       issue_und   = start_head.und;
-      issue_value = ResidualWidth'($signed(start_head.units));
+      issue_value = ResidualWidth'($signed(start_head.amount));
     end else if (grant_undo) begin
       issue_kind = OP_UNDO;
       issue_und  = undo_und;
@@ -236,7 +236,7 @@ module btw_pos_mac
       .issue_value    (issue_value),
       .issue_net_hedge(issue_net_hedge),
       .issue_qty      (fill_qty),
-      .issue_units    (lkp.rsp.entry.units),
+      .issue_units    (lkp.rsp.entry.hedge_units),
       .undo_qty       (undo_qty),
       .undo_units     (undo_units),
       .late_valid     (op.late_valid),

@@ -216,10 +216,10 @@ module btw_tx_build
       hop.valid <= final_accept && !boot;
       hop.op.kind <= m_tuser ? OP_ABORT : OP_COMMIT;
       hop.op.und <= order_q.und;
-      hop.op.units <= order_q.units;
+      hop.op.amount <= order_q.amount;
       evt.valid <= final_accept && !boot;
       evt.event_data.w3 <= order_q.instrument;
-      evt.event_data.w2 <= order_q.units[31:0];
+      evt.event_data.w2 <= order_q.amount[31:0];
       evt.event_data.w1 <= order_q.clordid;
       evt.event_data.w0 <= {
         m_tuser ? EVT_MSG_ABORT : EVT_MSG_COMMIT,

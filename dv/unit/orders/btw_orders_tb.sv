@@ -502,13 +502,13 @@ module btw_orders_tb;
             "done outcome");
       check(
           hop_done.op.kind == (exp_commit ? OP_COMMIT : OP_ABORT) &&
-                hop_done.op.und == exp_order.und && hop_done.op.units == exp_order.units,
+                hop_done.op.und == exp_order.und && hop_done.op.amount == exp_order.amount,
           "commit or abort op");
       check(
           evt.event_data.w0 == {
             exp_commit ? EVT_MSG_COMMIT : EVT_MSG_ABORT, exp_reason, 10'h0, exp_order.und
             } && evt.event_data.w1 == exp_order.clordid &&
-                evt.event_data.w2 == exp_order.units[31:0] &&
+                evt.event_data.w2 == exp_order.amount[31:0] &&
                 evt.event_data.w3 == exp_order.instrument,
           $sformatf(
           "event %h %h %h %h",
@@ -534,7 +534,7 @@ module btw_orders_tb;
           check(
               int'(ord.order.und) == cand_und && ord.order.sell == cand_word.sell &&
                     ord.order.qty == cand_word.qty &&
-                    ord.order.units == signed_units(
+                    ord.order.amount == signed_units(
               cand_word
               ) && ord.order.instrument == cand_word.instrument && ord.order.clordid == m_clordid,
               $sformatf(
@@ -548,11 +548,11 @@ module btw_orders_tb;
               ));
           check(
               hop_start.valid && hop_start.op.kind == OP_START &&
-                    hop_start.op.units == signed_units(
+                    hop_start.op.amount == signed_units(
               cand_word), "start op");
           check(
               dec.inflight_set && int'(dec.inflight.und) == cand_und &&
-                    dec.inflight.units == signed_units(
+                    dec.inflight.amount == signed_units(
               cand_word), "in-flight order");
           started_now = 1'b1;
           started_order = ord.order;
@@ -689,7 +689,7 @@ module btw_orders_tb;
     d.sell = 1'($urandom);
     d.lots = LotWidth'($urandom);
     d.qty = $urandom_range(3) == 0 ? $urandom : $urandom_range(1 << 20, 1);
-    d.units = d.sell ? OrderUnitsWidth'(d.qty) : -OrderUnitsWidth'(d.qty);
+    d.amount = d.sell ? OrderUnitsWidth'(d.qty) : -OrderUnitsWidth'(d.qty);
     d.instrument = $urandom;
     d.start_count = StartCountWidth'(stamp_at(cycle - StampLag));
     return d;

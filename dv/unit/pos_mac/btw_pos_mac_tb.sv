@@ -225,7 +225,7 @@ module btw_pos_mac_tb;
     btw_opt_entry_t entry;
     entry.index.valid = opt_valid_m.exists(id) ? opt_valid_m[id] : 1'b0;
     entry.index.und = opt_und_m.exists(id) ? UndWidth'(opt_und_m[id]) : '0;
-    entry.units = opt_units_m.exists(id) ? opt_units_m[id] : '0;
+    entry.hedge_units = opt_units_m.exists(id) ? opt_units_m[id] : '0;
     return entry;
   endfunction
 
@@ -377,9 +377,9 @@ module btw_pos_mac_tb;
     if (done) hedge_op.kind = $urandom_range(0, 3) == 0 ? OP_ABORT : OP_COMMIT;
     else hedge_op.kind = $urandom_range(0, 3) == 0 ? OP_EVAL : OP_START;
     if ($urandom_range(0, 99) < big_percent) begin
-      hedge_op.units = $urandom_range(0, 1) ? 33'sh0_ffff_ffff : 33'sh1_0000_0000;
+      hedge_op.amount = $urandom_range(0, 1) ? 33'sh0_ffff_ffff : 33'sh1_0000_0000;
     end else begin
-      hedge_op.units = OrderUnitsWidth'($signed($urandom_range(0, 200000)) - 100000);
+      hedge_op.amount = OrderUnitsWidth'($signed($urandom_range(0, 200000)) - 100000);
     end
     return hedge_op;
   endfunction
@@ -566,7 +566,7 @@ module btw_pos_mac_tb;
       lkp.req_opt_id = plan.item.opt_id;
       plan.valid = entry.index.valid;
       plan.und = int'(entry.index.und);
-      plan.hedge_units = entry.units;
+      plan.hedge_units = entry.hedge_units;
       opt_read_seen(int'(plan.item.opt_id), plan.index_err, plan.units_err);
       plans[now+OptLookupLatency] = plan;
     end
@@ -786,17 +786,17 @@ module btw_pos_mac_tb;
       expect_op = 1'b1;
       kind = offer.op.kind;
       und = int'(offer.op.und);
-      entry.amount = offer.op.units;
+      entry.amount = offer.op.amount;
       if (kind == OP_COMMIT) begin
-        entry.op.delta_residual = -(wide_t'(offer.op.units) <<< FracBits);
-        entry.op.delta_net = wide_t'(offer.op.units);
+        entry.op.delta_residual = -(wide_t'(offer.op.amount) <<< FracBits);
+        entry.op.delta_net = wide_t'(offer.op.amount);
       end
     end else if (start_offer.size() > 0 && start_offer[0].avail <= now) begin
       hop_offer_t offer = start_offer.pop_front();
       expect_op = 1'b1;
       kind = offer.op.kind;
       und = int'(offer.op.und);
-      entry.amount = offer.op.units;
+      entry.amount = offer.op.amount;
     end else begin
       int eligible = -1;
       foreach (pool[i]) begin
@@ -937,7 +937,7 @@ module btw_pos_mac_tb;
           expected.freeze.name()
           ));
     if (entry.op.kind == OP_COMMIT) begin
-      check(op.late.units == entry.amount, "commit units not passed to late");
+      check(op.late.amount == entry.amount, "commit units not passed to late");
     end
     freeze_seen[expected.freeze]++;
   endfunction
@@ -1017,10 +1017,10 @@ module btw_pos_mac_tb;
                 ));
           end
           if (!plan.units_err) begin
-            check(lkp.rsp.entry.units == plan.hedge_units, $sformatf(
+            check(lkp.rsp.entry.hedge_units == plan.hedge_units, $sformatf(
                   "option %0d: units %h, expected %h",
                   plan.item.opt_id,
-                  lkp.rsp.entry.units,
+                  lkp.rsp.entry.hedge_units,
                   plan.hedge_units
                   ));
           end
@@ -1035,7 +1035,7 @@ module btw_pos_mac_tb;
         if (request.write) begin
           opt_valid_m[request.id] = request.entry.index.valid;
           opt_und_m[request.id] = int'(request.entry.index.und);
-          opt_units_m[request.id] = request.entry.units;
+          opt_units_m[request.id] = request.entry.hedge_units;
           opt_index_flips[request.id] = 0;
           opt_units_flips[request.id] = 0;
         end else begin
@@ -1056,7 +1056,7 @@ module btw_pos_mac_tb;
           check(
               opt.rsp_index_err == response.index_err && opt.rsp_units_err == response.units_err
                 && (response.index_err || opt.rsp_entry.index == response.entry.index)
-                && (response.units_err || opt.rsp_entry.units == response.entry.units),
+                && (response.units_err || opt.rsp_entry.hedge_units == response.entry.hedge_units),
               $sformatf(
               "option read %h/%0b%0b, expected %h/%0b%0b",
               opt.rsp_entry,
@@ -1146,7 +1146,7 @@ module btw_pos_mac_tb;
     btw_opt_entry_t entry;
     entry.index.valid = valid;
     entry.index.und = UndWidth'(und);
-    entry.units = hedge_units;
+    entry.hedge_units = hedge_units;
     opt_q.push_back('{cycle, 1'b1, id, entry});
   endtask
 
@@ -1179,7 +1179,7 @@ module btw_pos_mac_tb;
     btw_hedge_op_t hedge_op_data;
     hedge_op_data.kind  = kind;
     hedge_op_data.und   = UndWidth'(und);
-    hedge_op_data.units = OrderUnitsWidth'(hedge_units);
+    hedge_op_data.amount = OrderUnitsWidth'(hedge_units);
     if (kind inside {OP_COMMIT, OP_ABORT}) done_q.push_back('{cycle, hedge_op_data});
     else start_q.push_back('{cycle, hedge_op_data});
   endtask
@@ -1298,7 +1298,7 @@ module btw_pos_mac_tb;
       btw_opt_entry_t entry;
       entry.index.valid = 1'b1;
       entry.index.und = 10'd13;
-      entry.units = 32'h0000_0100;
+      entry.hedge_units = 32'h0000_0100;
       opt_q.push_back('{cycle + 5, 1'b1, 310, entry});
     end
     wait_idle();
