@@ -869,6 +869,11 @@ Registers
      - 0
      - message bytes 4j to 4j + 3, byte 4j in bits 7:0
 
+Reads of the write-only registers return zero with OKAY, and an access whose
+address is not a multiple of 4 returns SLVERR. A ``TPL_LENGTH`` write checks
+the whole word, so a value above 255 is refused. ``EVQ_POP`` on an empty queue
+does nothing.
+
 ``CLORDID``, ``SIDE_CODES``, ``TPL_LENGTH``, the four field registers and the
 template can be written only while the engine is disarmed and no message is in
 flight. Other writes to them return SLVERR and change nothing. A ``TPL_LENGTH``
@@ -917,8 +922,14 @@ A command is written as up to eight arguments and then an op code to
 ``CMD_OP``. The queue holds 8 commands. When it is full, the doorbell write is
 not answered until a slot frees. Commands execute in order, and each completes
 before the next starts. ``CMD_DONE`` increments when a command completes, and
-``CMD_RESULT`` and the result registers are written at the same time. An
-unknown op code completes as rejected.
+``CMD_RESULT`` is written at the same time. The result registers change only
+when a read command completes, and all eight are then written (those without a
+result as zero). The executing command holds its queue slot until it
+completes, so ``CMD_PENDING`` counts it. An unknown op code completes as
+rejected. A ``KILL`` completes at once with result 0, also when the queue is
+full. An ``ARM`` stopped by a kill completes as rejected, and queued arms that
+a kill drops are not counted. A lot write with several faults reports the
+first in the order lot, reciprocal, mode, band.
 
 .. list-table::
    :header-rows: 1
@@ -1061,9 +1072,10 @@ The queue holds 64 events. An informational event is accepted while fewer than
 critical event is accepted while fewer than 64 are queued, so 16 entries are
 kept for critical events. When even those are full, the event is lost,
 ``STATUS.evq_overflow`` is set and all hedging is inhibited until the host
-clears that bit. Events from different units in one cycle are queued in a
-fixed order (window, positions, lot table, egress), and the data path never
-waits for the host.
+clears that bit. Events are queued in arrival order, and events from different
+units in one cycle in a fixed order (window, positions, lot table, egress). The
+data path never waits for the host. A pop in the same cycle as an arriving
+event takes effect after that event's admission check.
 
 Testbench access to the memories
 --------------------------------
