@@ -419,12 +419,14 @@ Every accepted record is looked up. A record whose entry is invalid is rejected
 (``RECORD_REJECTED``, reason 4). A single-bit error in either code word is
 corrected, counted (``ECC_OPT_CORR``) and written back when the table port is
 next idle, unless the host has written that entry since. A double-bit error in
-the units word rejects the record (reason 5), freezes the underlying from the
-intact index (``FROZEN`` reason 5) and counts ``ECC_OPT_UNCORR``. A double-bit
-error in the index word rejects the record (reason 6), raises
-``OPT_INDEX_LOST`` with the option id (ahead of the ``RECORD_REJECTED``), sets ``STATUS.opt_index_lost`` and
-inhibits all hedging until the host clears that bit. The host must rewrite the
-entry and adjust the position before it clears the bit.
+the units word rejects the record (reason 5) and freezes the underlying from
+the intact index (``FROZEN`` reason 5). A double-bit error in the index word
+rejects the record (reason 6), raises ``OPT_INDEX_LOST`` with the option id
+(ahead of the ``RECORD_REJECTED``), sets ``STATUS.opt_index_lost`` and inhibits
+all hedging until the host clears that bit. A double-bit error in either word
+counts ``ECC_OPT_UNCORR`` and stays in the table until the host rewrites the
+entry. The host must rewrite the entry and adjust the position before it clears
+the bit.
 
 Host writes (``OPT_WRITE``) are atomic. A host write and a lookup of the same
 entry meet at the table port, where the lookup wins the cycle. The order between
@@ -1102,27 +1104,27 @@ kept in flops (``g_flop.mem``).
      - ``fakeram7_2048x39``
      - 8, 2 (bits 38:0, 54:39)
    * - lot table
-     - ``u_lot_round`` lot table RAM
+     - ``u_lot_round.u_table.u_ram``
      - 1,024 x 172
      - ``fakeram7_256x256``
      - 4, 1
    * - positions
-     - ``u_pos_mac`` position RAM
+     - ``u_pos_mac.u_pipe.u_ram``
      - 1,024 x 120
      - ``fakeregfile_128x64``
      - 8, 2 (bits 63:0, 119:64)
    * - unstarted orders
-     - ``u_hedge_q`` order RAM
+     - ``u_hedge_q.u_order_ram``
      - 1,024 x 80
      - ``fakeregfile_128x64``
      - 8, 2
    * - order queue
-     - ``u_hedge_q`` FIFO RAM
+     - ``u_hedge_q.u_fifo_ram``
      - 1,024 x 16
      - ``fakeregfile_128x64``
      - 8, 1
    * - event queue
-     - ``u_ctrl`` event RAM
+     - ``u_ctrl.u_evq.u_ram``
      - 64 x 144
      - ``fakeregfile_64x64``
      - 1, 3

@@ -1,0 +1,334 @@
+class btw_tb_rule_tests extends btw_tb_feed_tests;
+  function new(btw_tb_env env, string cases);
+    super.new(env, cases);
+  endfunction
+
+  task host_command(int op, int unsigned a0, int unsigned a1 = 0, int unsigned a2 = 0,
+                    int unsigned a3 = 0, int unsigned a4 = 0);
+    int unsigned args[8] = '{default: 0};
+    int result;
+    args[0] = a0;
+    args[1] = a1;
+    args[2] = a2;
+    args[3] = a3;
+    args[4] = a4;
+    env.command(op, args, 5, result);
+  endtask
+
+  // a record whose quantity completes in the frame's last beat is never issued
+
+  task test_last_beat();
+    int unsigned records_before;
+    int unsigned records_after;
+    longint unsigned seq = 7000;
+    setup(0);
+    directed_tables();
+    env.session_enable(0, seq);
+    env.arm();
+
+    // bytes kept, tag, records sent and records issued
+    for (int c = 0; c < 6; c++) begin
+      int keep_bytes[6] = '{72, 73, 80, 81, 104, 105};
+      bit vlan[6] = '{0, 0, 1, 1, 0, 0};
+      int count[6] = '{1, 1, 1, 1, 2, 2};
+      int issued[6] = '{0, 1, 0, 1, 1, 2};
+      btw_tb_record_t records[$];
+      btw_tb_frame good;
+      btw_tb_frame cut;
+      for (int r = 0; r < count[c]; r++) records.push_back('{opt: 7, side: r, qty: 10 + r});
+      good = feed_frame(0, seq, records, vlan[c]);
+      cut  = good.copy();
+      cut.truncate(good.data.size() - keep_bytes[c]);
+      cut.expect_outcome = issued[c] == 0 ? BTW_RX_DROP_SHORT : BTW_RX_LEN;
+      cut.name = $sformatf("cut_to_%0d", keep_bytes[c]);
+
+      counter_read(1, records_before);
+      env.send(0, cut);
+      env.wait_quiet();
+      counter_read(1, records_after);
+      env.check(records_after - records_before == issued[c], $sformatf(
+                "frame of %0d bytes issued %0d records, expected %0d",
+                keep_bytes[c],
+                records_after - records_before,
+                issued[c]
+                ));
+      env.send(0, good);
+      env.wait_quiet();
+      env.check_state();
+      seq += count[c];
+    end
+  endtask
+
+  // overflow and option freezes, fills on a frozen underlying, rejection order
+
+  task test_freeze();
+    longint unsigned seq = 8000;
+    longint big = 64'h7FFF_FFFF_FFFF_0000;
+    btw_tb_record_t records[$];
+    btw_tb_frame f;
+    int hedges;
+    setup(0);
+    directed_tables();
+    env.opt_write(20, 7, 32'h0001_8000);
+    env.opt_write(21, 3, 32'h0000_4000);
+    env.session_enable(0, seq);
+    env.arm();
+    env.exact = 1;
+
+    // a fill that would overflow R is not applied, and its rollback still subtracts it
+    host_command(BTW_OP_POS_WRITE, 7, big[31:0], big[63:32], 0, 0);
+    f = single(0, seq, 20, 0, 10);
+    f.mac_error = 1'b1;
+    env.send(0, f);
+    env.wait_quiet();
+    env.check_state();
+    env.check(btw_model_pos_field(7, BTW_POS_F_R) == big - 64'hF_0000, $sformatf(
+              "rollback of the unapplied fill leaves R 0x%016x", btw_model_pos_field(7, BTW_POS_F_R)
+              ));
+    env.send(0, single(0, seq++, 20, 1, 4));
+    env.wait_quiet();
+    env.check_state();
+
+    // the net hedge overflows on an IOC remainder
+    host_command(BTW_OP_POS_WRITE, 7, 0, 0, 32'hFFFF_FFFB, 32'h0000_7FFF);
+    host_command(BTW_OP_IOC_REMAINDER, 7, 32'hFFFF_FFF6);
+    env.wait_quiet();
+    env.check_state();
+
+    // a frozen underlying keeps taking fills and sends nothing until it is unfrozen
+    hedges = env.messages_of(3);
+    host_command(BTW_OP_POS_WRITE, 3, 0, 0, 32'hFFFF_FFFB, 32'h0000_7FFF);
+    host_command(BTW_OP_IOC_REMAINDER, 3, 32'hFFFF_FFF6);
+    env.send(0, single(0, seq++, 21, 1, 400));
+    env.wait_quiet();
+    env.check_state();
+    env.check(env.messages_of(3) == hedges, "no hedge for a frozen underlying");
+    host_command(BTW_OP_POS_WRITE, 3, 0, 0, 0, 0);
+    host_command(BTW_OP_UNFREEZE, 3);
+    env.send(0, single(0, seq++, 7, 0, 10));
+    env.wait_quiet();
+    env.check(env.messages_of(3) > hedges, "hedge after the underlying is unfrozen");
+    env.check_state();
+
+    // rejection reasons: option id, then side, then quantity, then the option entry
+    records.push_back('{opt: 16384, side: 2, qty: 0});
+    records.push_back('{opt: 7, side: 2, qty: 0});
+    records.push_back('{opt: 7, side: 1, qty: 524288});
+    records.push_back('{opt: 7, side: 0, qty: 0});
+    records.push_back('{opt: 30, side: 0, qty: 5});
+    records.push_back('{opt: 8, side: 0, qty: 524287});
+    env.send(0, feed_frame(0, seq, records));
+    seq += records.size();
+    env.wait_quiet();
+    env.check_state();
+  endtask
+
+  // an undo voids or withdraws the unstarted order of its underlying
+
+  task test_void();
+    longint unsigned seq = 9000;
+    int hedges;
+    setup(0);
+    directed_tables();
+    env.opt_write(12, 5, 32'h0001_0000);
+    env.session_enable(0, seq);
+    env.arm();
+    env.exact = 1;
+
+    // the later fill takes the number below the failed frame's, so no hole holds the order
+    for (int later_fill = 0; later_fill < 2; later_fill++) begin
+      btw_tb_frame good = single(0, seq + 1 + later_fill, 7, 0, 10);
+      btw_tb_frame bad = failing(good, 0);
+      hedges = env.messages_of(3);
+
+      // a message for another underlying holds the egress while the order waits
+      env.tcp.ready_percent = 0;
+      env.send(0, single(0, seq, 12, 0, 10));
+      env.send(0, bad);
+      if (later_fill) env.send(0, single(0, seq + 1, 9, 0, 40));
+      while (!env.mac[0].idle()) @(posedge env.ctl.clk);
+      repeat (100) @(posedge env.ctl.clk);
+      env.tcp.ready_percent = 100;
+      env.wait_quiet();
+      env.check(env.messages_of(3) == hedges + later_fill, $sformatf(
+                "%0d hedges for the underlying whose fills were rolled back, expected %0d",
+                env.messages_of(
+                    3
+                ) - hedges,
+                later_fill
+                ));
+      env.send(0, good);
+      env.wait_quiet();
+      env.check_state();
+      seq += 2 + later_fill;
+    end
+  endtask
+
+  // reset in the middle of a frame: its rest is ignored unless the MAC pauses inside it,
+  // and a frame after an idle cycle is kept
+
+  task test_reset_cut();
+    int unsigned status;
+    setup(0);
+    for (int kind = 0; kind < 3; kind++) begin
+      btw_tb_frame cut = records_frame(0, 100, 8, 7, 0, 10);
+      btw_tb_frame next = single(0, 108, 7, 0, 10);
+      env.configure_lines();
+      if (kind == 1) begin
+        cut.pause_at = 30;
+        cut.pause_cycles = 2;
+      end
+      if (kind < 2) begin
+        env.send(0, cut);
+        env.send(0, next);
+        while (env.mac[0].current != cut || env.mac[0].beat < 10) @(posedge env.ctl.clk);
+        env.reset_dut(4);
+      end else begin
+        fork
+          env.reset_dut(4);
+          begin
+            @(negedge env.ctl.clk);
+            env.send(0, next);
+          end
+        join
+      end
+      while (!env.mac[0].idle()) @(posedge env.ctl.clk);
+      env.reg_read(BTW_STATUS, status);
+      env.check(status[0], "frames after the reset arrived while STATUS.init_busy was set");
+      env.wait_init();
+      env.check(env.reg_value(BTW_COUNTER0 + 4 * 8) == (kind == 1 ? 2 : 1), $sformatf(
+                "model counts %0d frames in RX_DROP_INIT after reset %0d",
+                env.reg_value(
+                    BTW_COUNTER0 + 4 * 8
+                ),
+                kind
+                ));
+      env.check_state();
+    end
+
+    setup(0);
+    directed_tables();
+    env.session_enable(0, 1000);
+    env.arm();
+    env.exact = 1;
+    env.send(0, single(0, 1000, 7, 0, 10));
+    env.wait_quiet();
+    env.check_state();
+    env.check(env.commits == 1, "hedge after the resets");
+  endtask
+
+  // a kill cannot abort a message whose last beat is already on the egress
+
+  task test_kill_last();
+    int unsigned args[8] = '{default: 0};
+    int result;
+    int unsigned status;
+    env.wait_init();
+    env.configure_lines();
+    env.configure_template(12, 0);
+    directed_tables();
+    env.session_enable(0, 1000);
+    env.arm();
+    env.exact = 1;
+
+    env.tcp.hold_after = env.tcp.beats + 1;
+    env.send(0, single(0, 1000, 7, 0, 10));
+    while (!env.mac[0].idle()) @(posedge env.ctl.clk);
+    repeat (60) @(posedge env.ctl.clk);
+    env.check(
+        env.tcp.vif.tvalid === 1'b1 && env.tcp.vif.tlast === 1'b1 && env.tcp.vif.tuser === 1'b0,
+        "last beat presented and held before the kill");
+    env.command(BTW_OP_KILL, args, 0, result);
+    repeat (20) @(posedge env.ctl.clk);
+    env.tcp.hold_after = -1;
+    env.wait_quiet();
+    env.check(env.commits == 1 && env.aborts == 0, $sformatf(
+              "message with its last beat presented committed (%0d commits, %0d aborts)",
+              env.commits,
+              env.aborts
+              ));
+    env.reg_read(BTW_STATUS, status);
+    env.check(!status[1], "engine disarmed by the kill");
+    env.check_state();
+
+    // a second order waits for the next arm
+    env.send(0, single(0, 1001, 7, 0, 10));
+    env.wait_quiet();
+    env.check(env.commits == 1, "no hedge while disarmed");
+    env.arm();
+    env.wait_quiet();
+    env.check(env.commits == 2, "hedge after arming again");
+    env.check_state();
+  endtask
+
+  // a host write to the option that a record is looking up: the record uses the old or the
+  // new entry whole, so the residual shows one of the two contributions
+
+  task raw_command(int op, int unsigned arg0, int unsigned arg1 = 0, int unsigned arg2 = 0);
+    int unsigned done;
+    int unsigned target;
+    int resp;
+    env.host.read(BTW_CMD_DONE, done, resp);
+    target = done + 1;
+    env.host.write(BTW_CMD_ARG0, arg0, resp);
+    env.host.write(BTW_CMD_ARG0 + 4, arg1, resp);
+    env.host.write(BTW_CMD_ARG0 + 8, arg2, resp);
+    env.host.write(BTW_CMD_OP, op, resp);
+    for (int i = 0; i < 1000 && done != target; i++) env.host.read(BTW_CMD_DONE, done, resp);
+    env.check(done == target, $sformatf("command 0x%02x completed", op));
+  endtask
+
+  task test_opt_race();
+    int unsigned old_units = 32'h0001_8000;
+    int unsigned new_units = 32'hFFFF_4000;
+    int seen_old = 0;
+    int seen_new = 0;
+    longint unsigned seq = 11000;
+    int resp;
+    setup(0);
+    env.session_enable(0, seq);
+
+    // underlying 9 has no lot entry, so no order follows; the host ports bypass the model here
+    for (int lead = -12; lead <= 30; lead++) begin
+      btw_tb_frame f = single(0, seq++, 40, 0, 100);
+      int unsigned low;
+      int unsigned high;
+      longint r;
+      raw_command(BTW_OP_OPT_WRITE, 40, 32'h8000_0009, old_units);
+      raw_command(BTW_OP_POS_WRITE, 9);
+      while (!env.mac[0].idle()) @(posedge env.ctl.clk);
+      f.idle_before = lead > 0 ? lead : 0;
+      env.mac[0].push(f);
+      repeat (lead > 0 ? 0 : -lead) @(posedge env.ctl.clk);
+      env.host.write(BTW_CMD_ARG0, 40, resp);
+      env.host.write(BTW_CMD_ARG0 + 4, 32'h8000_0009, resp);
+      env.host.write(BTW_CMD_ARG0 + 8, new_units, resp);
+      env.host.write(BTW_CMD_OP, BTW_OP_OPT_WRITE, resp);
+      env.wait_quiet(100);
+      raw_command(BTW_OP_POS_READ, 9);
+      env.host.read(BTW_RESULT0, low, resp);
+      env.host.read(BTW_RESULT0 + 4, high, resp);
+      r = {high, low};
+      if (r == 100 * longint'(int'(old_units))) seen_old++;
+      else if (r == 100 * longint'(int'(new_units))) seen_new++;
+      else
+        env.check(0, $sformatf(
+                  "write %0d cycles after the frame: R 0x%016x is neither entry", lead, r));
+    end
+    env.check(seen_old > 0 && seen_new > 0, $sformatf(
+              "records used the old entry %0d times and the new one %0d times", seen_old, seen_new
+              ));
+  endtask
+
+  virtual task run(string name);
+    case (name)
+      "last_beat": test_last_beat();
+      "freeze": test_freeze();
+      "void": test_void();
+      "reset_cut": test_reset_cut();
+      "kill_last": test_kill_last();
+      "opt_race": test_opt_race();
+      default: super.run(name);
+    endcase
+  endtask
+endclass
