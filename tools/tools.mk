@@ -9,7 +9,7 @@ SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 # synthesis front end: latches, combinational loops, undriven and multiply driven nets are errors
 ELAB_LINT ?= gatesyn lint --rules chip --no-latches
 
-# synthesis, timing and equivalence
+# synthesis, the router (run by the OpenROAD flow scripts) and equivalence
 SYNTH ?= gatesyn
 LAYOUT_EXE ?= $(shell command -v laypnr)
 EQUIV ?= eqcheck
