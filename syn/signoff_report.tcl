@@ -1,0 +1,20 @@
+# setup and hold at each corner, on the parasitics of the final step
+set report_file $::env(REPORTS_DIR)/signoff_timing.rpt
+file delete -force $report_file
+set summary [open $::env(REPORTS_DIR)/signoff_timing.txt w]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    report_checks -path_delay $delay -corner $corner -group_path_count 5 \
+      -fields {slew cap fanout} >> $report_file
+    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
+    set slack none
+    if {[llength $paths] > 0} {
+      set slack [format %.1f [get_property [lindex $paths 0] slack]]
+    }
+    puts $summary "$corner $check $slack"
+  }
+}
+close $summary
+
+# design rules of the finished layout, fill included
+drt::check_drc -output_file $::env(REPORTS_DIR)/signoff_drc.rpt
