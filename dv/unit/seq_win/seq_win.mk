@@ -1,0 +1,26 @@
+# unit bench of the sequence window, run from the repository root
+BUILD ?= build
+SEQ_WIN_DIR := $(BUILD)/unit-seq_win
+SEQ_WIN_SEED ?= 1
+SEQ_WIN_SRC := $(shell sed -n 's/^\([a-z].*\.svh\?\)$$/\1/p' dv/unit/seq_win/seq_win.f) \
+	dv/unit/seq_win/seq_win_scenarios.svh
+
+# waivers: package constants other units use, bench variables that are
+# passed as int and read in part, and the model class in its package file
+SEQ_WIN_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+	-Wno-DECLFILENAME -j 0 --output-split 4000 -CFLAGS -O1 \
+	--top-module tb -f dv/unit/seq_win/seq_win.f
+
+.PHONY: unit-seq_win
+
+unit-seq_win: $(SEQ_WIN_DIR)/default/Vtb $(SEQ_WIN_DIR)/slim/Vtb
+	$(SEQ_WIN_DIR)/default/Vtb +verilator+seed+$(SEQ_WIN_SEED)
+	$(SEQ_WIN_DIR)/slim/Vtb +verilator+seed+$(SEQ_WIN_SEED)
+
+$(SEQ_WIN_DIR)/default/Vtb: $(SEQ_WIN_SRC)
+	mkdir -p $(SEQ_WIN_DIR)/default
+	verilator $(SEQ_WIN_VFLAGS) -GLineBEnable=1 --Mdir $(SEQ_WIN_DIR)/default -o Vtb
+
+$(SEQ_WIN_DIR)/slim/Vtb: $(SEQ_WIN_SRC)
+	mkdir -p $(SEQ_WIN_DIR)/slim
+	verilator $(SEQ_WIN_VFLAGS) -GLineBEnable=0 --Mdir $(SEQ_WIN_DIR)/slim -o Vtb

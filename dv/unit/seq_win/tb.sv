@@ -1,0 +1,371 @@
+module tb #(
+    parameter bit LineBEnable = 1'b1
+);
+  import btw_pkg::*;
+  import seq_win_tb_pkg::*;
+
+  typedef struct {
+    int           cycle;
+    btw_ses_cmd_t cmd;
+  } timed_cmd_t;
+
+  localparam int VerdictWait = 8;
+
+  logic                          clk;
+  logic                          rst_n;
+  logic [GapTimerWidth-1:0]      gap_timer;
+  logic                          gap_inhibit;
+  logic [  NumSessions-1:0][1:0] session_state;
+  logic [  WinCounters-1:0]      cnt_inc;
+
+  btw_rec_if rec_a ();
+  btw_rec_if rec_b ();
+  btw_ses_if ses ();
+  btw_lkp_if lkp ();
+  btw_win_if fill ();
+  btw_evt_if evt ();
+
+  always #5 clk = ~clk;
+
+  btw_seq_win #(
+      .LineBEnable(LineBEnable)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rec_a        (rec_a),
+      .rec_b        (rec_b),
+      .ses          (ses),
+      .gap_timer    (gap_timer),
+      .lkp          (lkp),
+      .fill         (fill),
+      .gap_inhibit  (gap_inhibit),
+      .session_state(session_state),
+      .evt          (evt),
+      .cnt_inc      (cnt_inc)
+  );
+
+  // the option table is not part of this bench
+  assign lkp.rsp_valid = 1'b0;
+  assign lkp.rsp = '0;
+
+  // stimulus, by cycle after reset
+  btw_rec_tok_t rec_at          [   NumLines]         [int];
+  btw_verdict_e vrd_at          [   NumLines]         [int];
+  timed_cmd_t   commands        [          $];
+  btw_rec_tok_t record_of       [NumSessions]         [seq_t];
+  bit           must_release    [int];
+  btw_event_t   seen_events     [          $];
+
+  win_model     model;
+  int           cycle;
+  int           errors;
+  int           scenario_errors;
+  int           checks;
+  int           passed;
+  int           failed;
+  int           releases;
+  int           release_worst;
+  int           release_slow;
+  int           fills_seen;
+  string        failed_names    [          $];
+  int           strobes         [WinCounters];
+  int           kinds           [bit           [7:0]];
+  int           rollbacks;
+  int           early;
+
+  function automatic void fail(string what);
+    $display("ERROR cycle %0d: %s", cycle, what);
+    errors++;
+  endfunction
+
+  // records of one session and number are the same on both lines
+  function automatic btw_rec_tok_t record(int s, seq_t n);
+    btw_rec_tok_t r;
+    int pick;
+    if (record_of[s].exists(n)) return record_of[s][n];
+    r.slot = 3'(s);
+    r.seq = n;
+    pick = $urandom_range(0, 99);
+    r.opt_id_raw = pick < 3 ? $urandom_range(32'hFFFF_FFFF, NumOptions) :
+        $urandom_range(NumOptions - 1, 0);
+    pick = $urandom_range(0, 99);
+    r.side_raw = pick < 3 ? 8'($urandom_range(255, 2)) : 8'($urandom_range(1, 0));
+    pick = $urandom_range(0, 99);
+    if (pick < 2) r.qty_raw = 0;
+    else if (pick < 4) r.qty_raw = $urandom_range(32'hFFFF_FFFF, QtyMax + 1);
+    else r.qty_raw = $urandom_range(QtyMax, 1);
+    record_of[s][n] = r;
+    return r;
+  endfunction
+
+  function automatic void put_rec(bit line, int at, btw_rec_tok_t r);
+    if (rec_at[line].exists(at)) $fatal(1, "bench: two records on line %0d in cycle %0d", line, at);
+    rec_at[line][at] = r;
+  endfunction
+
+  function automatic void put_vrd(bit line, int at, btw_verdict_e v);
+    if (vrd_at[line].exists(at))
+      $fatal(1, "bench: two verdicts on line %0d in cycle %0d", line, at);
+    vrd_at[line][at] = v;
+  endfunction
+
+  // one frame, with a record every spacing cycles and the verdict tail
+  // cycles after the last one (0 for a frame cut short), returning the
+  // verdict's cycle
+  function automatic int frame(bit line, int at, int s, seq_t first, int count, bit good = 1'b1,
+                               int spacing = 4, int tail = 2);
+    for (int k = 0; k < count; k++) put_rec(line, at + k * spacing, record(s, first + seq_t'(k)));
+    put_vrd(line, at + (count - 1) * spacing + tail, good ? VRD_OK : btw_verdict_e'($urandom_range(
+            3, 1)));
+    return at + (count - 1) * spacing + tail;
+  endfunction
+
+  function automatic void command(int at, btw_ses_kind_e kind, int s, seq_t first = '0);
+    timed_cmd_t c;
+    c.cycle = at;
+    c.cmd.kind = kind;
+    c.cmd.slot = 3'(s);
+    c.cmd.first_seq = first;
+    commands.push_back(c);
+  endfunction
+
+  function automatic void clear_stimulus();
+    for (int x = 0; x < NumLines; x++) begin
+      rec_at[x].delete();
+      vrd_at[x].delete();
+    end
+    commands.delete();
+    must_release.delete();
+    seen_events.delete();
+    for (int s = 0; s < NumSessions; s++) record_of[s].delete();
+  endfunction
+
+  function automatic int last_cycle();
+    int last = 0;
+    int c;
+    for (int x = 0; x < NumLines; x++) begin
+      if (rec_at[x].last(c) != 0 && c > last) last = c;
+      if (vrd_at[x].last(c) != 0 && c > last) last = c;
+    end
+    return last;
+  endfunction
+
+  function automatic bit stimulus_left(int from);
+    return commands.size() != 0 || last_cycle() >= from;
+  endfunction
+
+  task automatic drive(int c);
+    rec_a.rec_valid = rec_at[LineA].exists(c);
+    rec_a.rec = rec_at[LineA].exists(c) ? rec_at[LineA][c] : '0;
+    rec_a.vrd_valid = vrd_at[LineA].exists(c);
+    rec_a.vrd = vrd_at[LineA].exists(c) ? vrd_at[LineA][c] : VRD_OK;
+    rec_b.rec_valid = rec_at[LineB].exists(c);
+    rec_b.rec = rec_at[LineB].exists(c) ? rec_at[LineB][c] : '0;
+    rec_b.vrd_valid = vrd_at[LineB].exists(c);
+    rec_b.vrd = vrd_at[LineB].exists(c) ? vrd_at[LineB][c] : VRD_OK;
+    ses.valid = commands.size() != 0 && commands[0].cycle <= c;
+    ses.cmd = commands.size() != 0 ? commands[0].cmd : '0;
+  endtask
+
+  function automatic void arrivals(int c, output token_t tokens[$]);
+    tokens.delete();
+    for (int x = 0; x < NumLines; x++) begin
+      token_t t;
+      if (x == int'(LineB) && !LineBEnable) continue;
+      t.line = x;
+      if (rec_at[x].exists(c)) begin
+        t.is_vrd = 1'b0;
+        t.rec = rec_at[x][c];
+        tokens.push_back(t);
+      end
+      if (vrd_at[x].exists(c)) begin
+        t.is_vrd = 1'b1;
+        t.rec = '0;
+        t.vrd = vrd_at[x][c];
+        tokens.push_back(t);
+      end
+    end
+  endfunction
+
+  // one cycle: compare the outputs, apply the merge slot, choose the next
+  function automatic void step_model(int c);
+    token_t tokens[$];
+    bit ready;
+    bit [NumSessions-1:0] request;
+    bit [WinCounters-1:0] want_count;
+    bit want_lookup;
+
+    // lookups, one per record in the merge slot
+    checks++;
+    want_lookup = model.step.kind == STEP_RECORD;
+    if (lkp.req_valid !== want_lookup) begin
+      fail($sformatf("lookup valid %0b, expected %0b", lkp.req_valid, want_lookup));
+    end else if (want_lookup && lkp.req_opt_id !== OptIdWidth'(model.step.tok.rec.opt_id_raw)) begin
+      fail("lookup option id");
+    end
+
+    // live fills at their fixed cycle, verdict items in order
+    checks++;
+    if (model.fills.exists(c)) begin
+      if (!fill.valid || fill.item !== model.fills[c].item) begin
+        fail($sformatf(
+             "fill of %0d: got valid %0b item %p, expected %p",
+             model.fills[c].item.seq,
+             fill.valid,
+             fill.item,
+             model.fills[c].item
+             ));
+      end
+      fills_seen++;
+      model.fills.delete(c);
+    end else if (fill.valid && fill.item.kind == WIN_FILL) begin
+      fail($sformatf("unexpected fill of %0d", fill.item.seq));
+    end else if (fill.valid) begin
+      if (model.verdicts.size() == 0) begin
+        fail("unexpected verdict item");
+      end else begin
+        timed_item_t want = model.verdicts.pop_front();
+        if (fill.item !== want.item)
+          fail($sformatf("verdict item %p, expected %p", fill.item, want.item));
+        if (c < want.cycle + 2) fail("verdict item ahead of its decision");
+      end
+    end
+    if (model.verdicts.size() != 0 && c > model.verdicts[0].cycle + 2 + VerdictWait) begin
+      fail("verdict item held too long");
+      void'(model.verdicts.pop_front());
+    end
+
+    // counter strobes one cycle after the decision
+    checks++;
+    want_count = model.counters.exists(c) ? model.counters[c] : '0;
+    if (cnt_inc !== want_count) fail($sformatf("counters %b, expected %b", cnt_inc, want_count));
+    model.counters.delete(c);
+
+    // session states
+    checks++;
+    if (model.states.exists(c) && session_state !== model.states[c]) begin
+      fail($sformatf("session states %h, expected %h", session_state, model.states[c]));
+    end
+    model.states.delete(c);
+
+    // events in decision order
+    if (evt.valid) begin
+      checks++;
+      seen_events.push_back(evt.event_data);
+      if (model.events.size() == 0) begin
+        fail($sformatf("unexpected event %h", evt.event_data));
+      end else begin
+        btw_event_t want = model.events.pop_front();
+        if (evt.event_data !== want) fail($sformatf("event %h, expected %h", evt.event_data, want));
+      end
+    end
+
+    // coverage of the scenario
+    for (int k = 0; k < WinCounters; k++) strobes[k] += cnt_inc[k];
+    if (evt.valid) kinds[evt.event_data.w0[31:24]]++;
+    if (fill.valid && fill.item.kind == WIN_ROLLBACK) rollbacks++;
+    if (!gap_inhibit && model.reason[c-1]) early++;
+
+    // the merge slot
+    request = model.requests();
+    model.apply(c, gap_inhibit);
+
+    // hedge inhibit: down when nothing holds it, up while a reason outlasts
+    // the op in the merge slot
+    checks++;
+    if (!model.reason[c-1] && gap_inhibit !== 1'b0) fail("inhibit without a reason");
+    if (model.reason[c-1] && model.reason[c] && gap_inhibit !== 1'b1) fail("inhibit dropped early");
+    if (must_release.exists(c) && gap_inhibit !== 1'b0) fail("inhibit not released in time");
+    model.reason.delete(c - 1);
+
+    arrivals(c, tokens);
+    model.step = model.merge(c, tokens, ses.valid, ses.cmd, request, ready);
+    checks++;
+    if (ses.ready !== ready)
+      fail($sformatf("session command ready %0b, expected %0b", ses.ready, ready));
+  endfunction
+
+  // runs from reset; a cut ends the scenario there, in mid-traffic
+  task automatic run(longint period, int cut = 0);
+    int last;
+    model = new(period);
+    gap_timer = GapTimerWidth'(period);
+    rst_n = 1'b0;
+    drive(-100);
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    last  = last_cycle();
+    foreach (commands[k]) if (commands[k].cycle > last) last = commands[k].cycle;
+    cycle = 0;
+    forever begin
+      drive(cycle);
+      #1;
+      step_model(cycle);
+      if (ses.valid && ses.ready) void'(commands.pop_front());
+      @(negedge clk);
+      cycle++;
+      if (cut != 0 && cycle == cut) break;
+      if (cycle > last + 200 && model.fills.size() == 0 && model.verdicts.size() == 0 &&
+          model.events.size() == 0 && !stimulus_left(
+              cycle
+          ) && model.step.kind == STEP_IDLE && model.queue[0].size() == 0 &&
+              model.queue[1].size() == 0 && model.requests() == '0 && model.timers_idle()) begin
+        break;
+      end
+      if (cycle > last + 100000) begin
+        fail("scenario did not drain");
+        break;
+      end
+    end
+    if (cut == 0 && (model.events.size() != 0 || model.verdicts.size() != 0))
+      fail("outputs left over");
+    errors += model.errors;
+    releases += model.releases;
+    release_slow += model.release_slow;
+    if (model.release_worst > release_worst) release_worst = model.release_worst;
+  endtask
+
+  // after the scenario's own checks
+  task automatic finish(string name);
+    if (errors == scenario_errors) begin
+      passed++;
+      $display("PASS %s (%0d cycles, last-hole releases %0d, worst %0d)", name, cycle,
+               model.releases, model.release_worst);
+      $display("  accepted %0d duplicate %0d lost %0d stale %0d disabled %0d",
+               strobes[CNT_WIN_ACCEPTED], strobes[CNT_WIN_DUPLICATE], strobes[CNT_WIN_LOST],
+               strobes[CNT_WIN_STALE], strobes[CNT_WIN_DISABLED]);
+      $display("  rollbacks %0d, early releases %0d, events %p", rollbacks, early, kinds);
+    end else begin
+      failed++;
+      failed_names.push_back(name);
+      $display("FAIL %s", name);
+    end
+    scenario_errors = errors;
+    strobes = '{default: 0};
+    kinds.delete();
+    rollbacks = 0;
+    early = 0;
+    clear_stimulus();
+  endtask
+
+  `include "seq_win_scenarios.svh"
+
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    rec_a.rec_valid = 1'b0;
+    rec_b.rec_valid = 1'b0;
+    rec_a.vrd_valid = 1'b0;
+    rec_b.vrd_valid = 1'b0;
+    ses.valid = 1'b0;
+    gap_timer = '0;
+    run_all();
+    $display("checks %0d, fills %0d, last-hole releases %0d (worst %0d cycles, %0d over 2)",
+             checks, fills_seen, releases, release_worst, release_slow);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "failed: %p", failed_names);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,216 @@
+module btw_win_core
+  import btw_pkg::*;
+  import btw_win_pkg::*;
+(
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  btw_win_op_t                                        op,
+    input  logic            [GapTimerWidth-1:0]                gap_timer,
+    input  logic            [     NumLines-1:0]                head_valid,
+    input  btw_win_tok_t    [     NumLines-1:0]                head,
+    output btw_win_offset_t [     NumLines-1:0]                head_offset,
+    input  logic                                               take_token,
+    input  logic                                               take_line,
+    input  logic            [    SlotWidth-1:0]                lost_slot,
+    input  logic            [    SlotWidth-1:0]                slot_next,
+    output logic            [     NumLines-1:0]                frame_open,
+    output logic            [     NumLines-1:0][SlotWidth-1:0] frame_slot,
+    output logic            [  NumSessions-1:0]                lost_request,
+    output btw_win_result_t                                    result,
+    output logic                                               gap_inhibit,
+    output logic            [  NumSessions-1:0][          1:0] session_state
+);
+
+  btw_win_ses_t   [NumSessions-1:0]                 ses_q;
+  btw_win_ses_t   [NumSessions-1:0]                 ses_d;
+  btw_win_ses_t   [NumSessions-1:0]                 ses_after_op;
+  logic           [NumSessions-1:0][WindowSize-1:0] rows_q;
+  btw_win_frame_t [   NumLines-1:0]                 frame_q;
+  btw_win_frame_t [   NumLines-1:0]                 frame_d;
+  logic           [   NumLines-1:0][WindowSize-1:0] pend_mask_q;
+  logic           [   NumLines-1:0][WindowSize-1:0] pend_mask_d;
+
+  logic           [NumSessions-1:0][  SeqWidth-1:0] commit_point;
+  logic           [   NumLines-1:0]                 unseen;
+  logic                                             restart;
+
+  logic           [  SlotWidth-1:0]                 slot;
+  logic           [   OffWidth-1:0]                 advance;
+  logic           [   OffWidth-1:0]                 advance_fwd;
+  logic           [   OffWidth-1:0]                 fwd_advance_q;
+  logic           [  SlotWidth-1:0]                 fwd_slot_q;
+  btw_win_ses_t                                     ses_op_next;
+  logic           [ WindowSize-1:0]                 row_next;
+  logic                                             row_write;
+  logic                                             timer_restart;
+  logic           [   OffWidth-1:0]                 lost_length;
+  logic           [ WindowSize-1:0]                 lost_range;
+  logic           [ WindowSize-1:0]                 lost_range_q;
+  btw_win_ses_t                                     ses_sel_d;
+  btw_win_ses_t                                     ses_sel_q;
+  logic           [ WindowSize-1:0]                 row_sel_d;
+  logic           [ WindowSize-1:0]                 row_sel_q;
+
+  logic           [NumSessions-1:0]                 reason;
+  logic                                             beyond_open;
+  logic                                             any_reason;
+  logic           [   NumLines-1:0]                 early_line;
+  logic                                             early;
+
+  // token checks before the merge
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      commit_point[s] = ses_q[s].commit_point;
+    end
+  end
+
+  assign restart = op.op == MRG_SES && op.ses_kind != SES_DISABLE;
+
+  for (genvar line = 0; line < NumLines; line++) begin : g_check
+    btw_win_head_check u_check (
+        .record      (head_valid[line] && !head[line].is_vrd),
+        .slot        (head[line].rec.slot),
+        .seq         (head[line].rec.seq),
+        .commit_point(commit_point),
+        .rows        (rows_q),
+        .restart     (restart),
+        .restart_slot(op.rec.slot),
+        .restart_seq (op.rec.seq),
+        .offset      (head_offset[line]),
+        .unseen      (unseen[line])
+    );
+  end
+
+  // the merge slot's session and the advance its predecessor made
+  assign slot = op.rec.slot;
+  assign advance_fwd = fwd_slot_q == slot ? fwd_advance_q : '0;
+
+  for (genvar line = 0; line < NumLines; line++) begin : g_frame
+    assign frame_open[line] = frame_q[line].open;
+    assign frame_slot[line] = frame_q[line].slot;
+  end
+
+  // numbers a loss declaration will cover, prepared while it waits for the
+  // merge slot. The merge holds it back behind a verdict of its session.
+  assign lost_length = span(
+      ses_q[lost_slot].timer_mark_end, ses_q[lost_slot].commit_point[OffWidth-1:0]
+  );
+
+  btw_win_range u_lost_range (
+      .start (ses_q[lost_slot].commit_point[IdxWidth-1:0]),
+      .length(lost_length > OffWidth'(WindowSize) ? '0 : lost_length),
+      .mask  (lost_range)
+  );
+
+  btw_win_op u_op (
+      .op            (op),
+      .slot          (slot),
+      .advance_fwd   (advance_fwd),
+      .ses           (ses_sel_q),
+      .row           (row_sel_q),
+      .frame         (frame_q),
+      .pend_mask     (pend_mask_q),
+      .lost_range    (lost_range_q),
+      .ses_next      (ses_op_next),
+      .row_next      (row_next),
+      .row_write     (row_write),
+      .frame_next    (frame_d),
+      .pend_mask_next(pend_mask_d),
+      .timer_restart (timer_restart),
+      .advance       (advance),
+      .result        (result)
+  );
+
+  // per-session timers
+  for (genvar s = 0; s < NumSessions; s++) begin : g_session
+    assign ses_after_op[s] = op.op != MRG_NONE && slot == SlotWidth'(s) ? ses_op_next : ses_q[s];
+
+    btw_win_gap_timer u_timer (
+        .ses     (ses_after_op[s]),
+        .restart (op.op != MRG_NONE && slot == SlotWidth'(s) && timer_restart),
+        .period  (gap_timer),
+        .ses_next(ses_d[s])
+    );
+
+    assign lost_request[s] = ses_q[s].enabled && ses_q[s].timer_run && ses_q[s].timer_count == '0;
+    assign reason[s] = ses_d[s].enabled && (ses_d[s].holes != '0 || ses_d[s].stale);
+  end
+
+  // the state of the next op's session is picked out a cycle ahead, taking
+  // in what this op writes, so that the op starts from flops
+  assign ses_sel_d   = ses_d[slot_next];
+  assign row_sel_d   = row_write && slot == slot_next ? row_next : rows_q[slot_next];
+
+  // the inhibit follows the state after this op, and is released one op
+  // early when the next token fills the last hole and nothing else holds it
+  assign beyond_open = frame_d[LineA].beyond || frame_d[LineB].beyond;
+  assign any_reason  = |reason || beyond_open;
+
+  // each line's head is checked as if it took the merge slot next, and the
+  // merge's choice picks the answer last
+  for (genvar line = 0; line < NumLines; line++) begin : g_early
+    logic [  SlotWidth-1:0] next_slot;
+    logic                   op_blocks;
+    logic                   same_number;
+    logic [   OffWidth-1:0] next_top;
+    logic [NumSessions-1:0] others;
+
+    assign next_slot = head[line].rec.slot;
+    assign op_blocks = slot == next_slot && (op.op == MRG_SES || op.op == MRG_LOST ||
+        (op.op == MRG_VRD && op.vrd != VRD_OK));
+    assign same_number = result.accept && slot == next_slot &&
+        op.rec.seq[IdxWidth-1:0] == head[line].rec.seq[IdxWidth-1:0];
+
+    // a record accepted now may raise the mark the head is held against
+    assign next_top = span(
+        result.accept && slot == next_slot ? ses_op_next.top_end : ses_q[next_slot].top_end,
+        ses_q[next_slot].commit_point[OffWidth-1:0]
+    );
+
+    always_comb begin
+      others = reason;
+      others[next_slot] = 1'b0;
+    end
+
+    assign early_line[line] = unseen[line] && head_offset[line].off < next_top && !op_blocks &&
+        !same_number && ses_d[next_slot].enabled && !ses_d[next_slot].stale &&
+        ses_d[next_slot].holes == OffWidth'(1) && others == '0;
+  end
+
+  assign early = take_token && early_line[take_line] && !beyond_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ses_q         <= '0;
+      frame_q       <= '0;
+      fwd_advance_q <= '0;
+      fwd_slot_q    <= '0;
+      gap_inhibit   <= 1'b0;
+      session_state <= '0;
+    end else begin
+      ses_q         <= ses_d;
+      frame_q       <= frame_d;
+      fwd_advance_q <= advance;
+      fwd_slot_q    <= slot;
+      gap_inhibit   <= any_reason && !early;
+      for (int s = 0; s < NumSessions; s++) begin
+        if (!ses_d[s].enabled) session_state[s] <= SES_STATE_DISABLED;
+        else if (ses_d[s].stale) session_state[s] <= SES_STATE_STALE;
+        else if (ses_d[s].holes != '0) session_state[s] <= SES_STATE_GAP;
+        else session_state[s] <= SES_STATE_LIVE;
+      end
+    end
+  end
+
+  // bitmaps and pending masks are written whole before use
+  always_ff @(posedge clk) begin
+    pend_mask_q  <= pend_mask_d;
+    lost_range_q <= lost_range;
+    ses_sel_q    <= ses_sel_d;
+    row_sel_q    <= row_sel_d;
+    for (int s = 0; s < NumSessions; s++) begin
+      if (row_write && slot == SlotWidth'(s)) rows_q[s] <= row_next;
+    end
+  end
+
+endmodule
