@@ -31,8 +31,9 @@ $(BUILDS:%=lint-verilator-%): lint-verilator-%:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(MACROS_F) -f $(RTL_F) -f $(CHK_F) \
 		--top-module btw_top $(PARAMS_$*)
 
+# width casts stay where a parameter makes them useless in only one build
 $(BUILDS:%=lint-slang-%): lint-slang-%:
-	slang --quiet -Weverything -Wno-unused -Wno-padding -Wno-implicit-conv \
+	slang --quiet -Wextra -Wno-useless-cast -Werror \
 		-f $(MACROS_F) -f $(RTL_F) -f $(CHK_F) --top btw_top $(PARAMS_$*)
 
 # elab: the synthesis front end refuses latches, loops, undriven and multiply driven nets
