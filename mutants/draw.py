@@ -168,8 +168,10 @@ def main():
     # Rows already drawn stay, and new ones come from further down the same
     # shuffled lists, so a later draw never moves an earlier row.
     control, datapath = candidates(sorted(args.files))
-    wanted = args.count - len(live)
-    shares = [("control", control, (wanted + 1) // 2), ("datapath", datapath, wanted // 2)]
+    control_keys = {key for key, _, _ in control}
+    live_control = sum(1 for row in live if f"{row['file']}:{row['line']}" in control_keys)
+    shares = [("control", control, args.count // 2 - live_control),
+              ("datapath", datapath, args.count - args.count // 2 - (len(live) - live_control))]
     for label, pool, share in shares:
         by_key = {key: (text, faults) for key, text, faults in pool}
         for key in shuffled(sorted(by_key), args.seed, label):

@@ -1,0 +1,220 @@
+#!/usr/bin/env python3
+"""Run every row of the mutant table against its test, each in a copy of the tree."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+FIELDS = ["id", "file", "line", "old", "new", "test", "status"]
+MAX_WAIVED = 2
+
+# Verilator's own errors, and C++ or make failures while compiling the model
+BUILD_ERROR = re.compile(
+    r"%Error: Exiting due to|^%Error: [^:\n]+:\d+:\d+:|^\S+\.(cpp|h):\d+:\d+: error:"
+    r"|make\[\d+\]: \*\*\* \[[^\]\n]*\.(o|a)\]", re.MULTILINE)
+
+
+def project_files(root):
+    listing = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=root,
+                             capture_output=True, text=True)
+    if listing.returncode == 0:
+        return [name for name in listing.stdout.splitlines() if os.path.isfile(
+            os.path.join(root, name))]
+    files = []
+    for folder, subfolders, names in os.walk(root):
+        subfolders[:] = [name for name in subfolders if name not in (".git", "build")]
+        files += [os.path.relpath(os.path.join(folder, name), root) for name in names]
+    return files
+
+
+def copy_tree(root, files, target):
+    shutil.rmtree(target, ignore_errors=True)
+    for name in files:
+        destination = os.path.join(target, name)
+        os.makedirs(os.path.dirname(destination), exist_ok=True)
+        shutil.copy2(os.path.join(root, name), destination)
+
+
+def apply_mutant(tree, row):
+    """Replace the row's line in the copy, following it if it moved; False if gone."""
+    path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return False
+    with open(path) as handle:
+        lines = handle.readlines()
+    wanted = int(row["line"]) - 1
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return False
+    index = min(matches, key=lambda i: abs(i - wanted))
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def wrapper_folder(build):
+    """A verilator on PATH that keeps lint warnings from stopping a mutant's build."""
+    folder = os.path.join(build, "bin")
+    os.makedirs(folder, exist_ok=True)
+    real = shutil.which("verilator")
+    if real is None:
+        sys.exit("run.py: verilator not found")
+    script = os.path.join(folder, "verilator")
+    with open(script, "w") as handle:
+        handle.write("#!/bin/sh\n")
+        # unoptimized C++ builds in about half the time, and these tests are short
+        handle.write(f'exec "{real}" "$@" -Wno-fatal '
+                     '-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"\n')
+    os.chmod(script, 0o755)
+    return folder
+
+
+ACTIVE = set()
+
+
+def stop_all(signum, frame):
+    for process in list(ACTIVE):
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
+def run_test(tree, build, target, timeout, path):
+    environment = dict(os.environ, PATH=path + os.pathsep + os.environ["PATH"])
+    os.makedirs(build, exist_ok=True)
+    log = os.path.join(build, "test.log")
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        process = subprocess.Popen(["make", "-C", tree, f"BUILD={build}", target],
+                                   stdout=handle, stderr=subprocess.STDOUT,
+                                   env=environment, start_new_session=True)
+        ACTIVE.add(process)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+        ACTIVE.discard(process)
+    with open(log, errors="replace") as handle:
+        output = handle.read()
+    return code, output, time.monotonic() - start
+
+
+def outcome(code, output):
+    if code is None:
+        return "timeout"
+    if code == 0:
+        return "survived"
+    if BUILD_ERROR.search(output):
+        return "no-build"
+    return "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
+    parser.add_argument("--update", action="store_true",
+                        help="write each outcome into the status column")
+    args = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
+
+    root = os.path.abspath(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+    build = os.path.abspath(args.build)
+    with open(args.table, newline="") as handle:
+        rows = list(csv.DictReader(handle))
+    # rows that did not build or whose line is gone stay as a record and are not run
+    selected = [row for row in rows if row["status"] not in ("no-build", "gone")
+                and (not args.ids or row["id"] in args.ids)]
+    files = project_files(root)
+    path = wrapper_folder(build)
+
+    # unmutated run of each test, which must pass and sets the time-out
+    def baseline(target):
+        tree = os.path.join(build, "baseline", target, "tree")
+        copy_tree(root, files, tree)
+        return target, run_test(tree, os.path.join(build, "baseline", target, "build"), target,
+                                None, path)
+
+    limits = {}
+    targets = sorted({row["test"] for row in selected})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for target, (code, output, seconds) in pool.map(baseline, targets):
+            print(f"baseline {target}: {'passed' if code == 0 else 'FAILED'} in {seconds:.0f} s",
+                  flush=True)
+            if code != 0:
+                print(output[-3000:])
+                sys.exit(f"run.py: {target} fails without a mutant, so no mutant can be judged")
+            limits[target] = 3 * seconds + 120
+
+    def judge(row):
+        folder = os.path.join(build, row["id"])
+        tree = os.path.join(folder, "tree")
+        copy_tree(root, files, tree)
+        if not apply_mutant(tree, row):
+            return row, "gone", 0.0
+        code, output, seconds = run_test(tree, os.path.join(folder, "build"), row["test"],
+                                         limits[row["test"]], path)
+        result = outcome(code, output)
+        if result == "killed":
+            shutil.rmtree(tree, ignore_errors=True)
+        return row, result, seconds
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, result, seconds in pool.map(judge, selected):
+            results[row["id"]] = result
+            print(f"{row['id']} {result:9s} {seconds:5.0f} s  {row['file']}:{row['line']}  "
+                  f"{row['old']}  ->  {row['new']}", flush=True)
+
+    with open(os.path.join(build, "results.csv"), "w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(["id", "result"])
+        writer.writerows(sorted(results.items()))
+
+    waived = [row for row in rows if row["status"].startswith("waived")]
+    failures = []
+    for row in selected:
+        result = results[row["id"]]
+        if result == "killed":
+            continue
+        if result == "survived" and row["status"].startswith("waived"):
+            continue
+        failures.append(f"{row['id']} {result}")
+
+    if args.update:
+        for row in selected:
+            result = results[row["id"]]
+            if not (result == "survived" and row["status"].startswith("waived")):
+                row["status"] = result
+        with open(args.table, "w", newline="") as handle:
+            writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
+            writer.writeheader()
+            writer.writerows(rows)
+
+    killed = sum(1 for result in results.values() if result == "killed")
+    print(f"mutants: {killed} of {len(results)} killed, {len(waived)} waived")
+    if len(waived) > MAX_WAIVED:
+        failures.append(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed")
+    if failures:
+        print("not killed: " + ", ".join(failures))
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
