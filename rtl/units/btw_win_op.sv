@@ -305,7 +305,7 @@ module btw_win_op
         end
       end
 
-      default: ;
+      MRG_NONE: ;
     endcase
 
     // gap events, after a loss or stale event of the same op
