@@ -1,0 +1,125 @@
+#!/usr/bin/env python3
+"""Line, branch and cover point figures per unit from merged Verilator coverage data."""
+
+import argparse
+import collections
+import os
+import re
+import sys
+
+RECORD = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def points(path):
+    """Sum each coverage point over every instance of its module."""
+    counts = collections.Counter()
+    with open(path, encoding="latin-1") as handle:
+        for text in handle:
+            match = RECORD.match(text.rstrip("\n"))
+            if not match:
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            key = (os.path.normpath(fields.get("f", "")), int(fields.get("l", 0)), fields.get("n", ""),
+                   fields.get("t", ""), fields.get("o", ""))
+            counts[key] += int(match.group(2))
+    return counts
+
+
+def shipped_files(listing):
+    with open(listing) as handle:
+        names = [line.strip() for line in handle if line.strip() and not line.startswith("#")]
+    return [name for name in names if name.startswith(("rtl/units/", "rtl/common/", "rtl/btw_top"))]
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--files", required=True, help="file list of the shipped RTL")
+    parser.add_argument("--unit", action="append", default=[], metavar="NAME=PREFIX[,PREFIX]")
+    parser.add_argument("--compiled", nargs="*", default=[],
+                        help="Verilator dependency files that list the sources of each model")
+    parser.add_argument("--minimum", type=float, default=90.0)
+    args = parser.parse_args()
+
+    counts = points(args.data)
+    files = shipped_files(args.files)
+    units = []
+    for item in args.unit:
+        name, prefixes = item.split("=", 1)
+        units.append((name, tuple(prefixes.split(","))))
+
+    lines = collections.defaultdict(dict)
+    branches = collections.defaultdict(dict)
+    covers = {}
+    for (name, line, column, kind, comment), count in counts.items():
+        if kind in ("line", "branch"):
+            lines[name][line] = lines[name].get(line, False) or count > 0
+        if kind == "branch":
+            branches[name][(line, column, comment)] = count > 0
+        if kind not in ("line", "branch", "toggle"):
+            covers[(name, line, comment)] = count
+
+    # a shipped file that no test compiled counts as wholly missed
+    compiled = set()
+    for listing in args.compiled:
+        with open(listing) as handle:
+            compiled.update(os.path.normpath(word) for word in handle.read().split()
+                            if word.endswith(".sv"))
+    failures = []
+    unmeasured = [name for name in files if name not in lines and name not in compiled]
+    for name in unmeasured:
+        failures.append(f"{name}: compiled by no test")
+
+    print(f"{'unit':14s} {'lines':>15s} {'branches':>15s}")
+    grand = [0, 0, 0, 0]
+    for unit, prefixes in units:
+        members = [name for name in files if name.startswith(prefixes)]
+        if not members:
+            continue
+        hit_lines = sum(sum(lines[name].values()) for name in members)
+        all_lines = sum(len(lines[name]) for name in members)
+        hit_branches = sum(sum(branches[name].values()) for name in members)
+        all_branches = sum(len(branches[name]) for name in members)
+        missing = [name for name in members if name in unmeasured]
+        line_rate = percent(hit_lines, all_lines) if not missing else 0.0
+        branch_rate = percent(hit_branches, all_branches) if not missing else 0.0
+        note = "  (not measured: " + " ".join(missing) + ")" if missing else ""
+        print(f"{unit:14s} {line_rate:6.1f}% {hit_lines:4d}/{all_lines:<4d} "
+              f"{branch_rate:6.1f}% {hit_branches:4d}/{all_branches:<4d}{note}")
+        if line_rate < args.minimum or branch_rate < args.minimum:
+            failures.append(f"{unit}: lines {line_rate:.1f}%, branches {branch_rate:.1f}%")
+        grand = [a + b for a, b in zip(grand, [hit_lines, all_lines, hit_branches, all_branches])]
+
+    print(f"{'all measured':14s} {percent(grand[0], grand[1]):6.1f}% {grand[0]:4d}/{grand[1]:<4d} "
+          f"{percent(grand[2], grand[3]):6.1f}% {grand[2]:4d}/{grand[3]:<4d}")
+
+    unassigned = [name for name in files if not any(name.startswith(p) for _, ps in units for p in ps)]
+    for name in unassigned:
+        failures.append(f"{name}: belongs to no unit of the report")
+
+    # missed lines and branches, for the test writers
+    for name in files:
+        missed = sorted(line for line, hit in lines[name].items() if not hit)
+        arms = sorted(f"{line}:{comment}" for (line, _, comment), hit in branches[name].items()
+                      if not hit)
+        if missed or arms:
+            print(f"missed in {name}: lines {' '.join(map(str, missed)) or '-'}; "
+                  f"branches {' '.join(arms) or '-'}")
+
+    hit_covers = sum(1 for count in covers.values() if count > 0)
+    print(f"cover points: {hit_covers} of {len(covers)} hit")
+    for (name, line, comment), count in sorted(covers.items()):
+        if count == 0:
+            print(f"  never hit: {name}:{line} {comment}")
+
+    if failures:
+        print("coverage below target:\n  " + "\n  ".join(failures))
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()

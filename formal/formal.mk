@@ -1,0 +1,23 @@
+formal_root := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BUILD ?= build
+SBY ?= sby
+
+formal_build = $(abspath $(BUILD))/formal
+formal_proofs := btw_fifo btw_secded btw_pos_undo btw_tx_build btw_hedge_q
+
+.PHONY: formal $(formal_proofs:%=formal-%)
+
+formal: $(formal_proofs:%=formal-%)
+
+# every task of a proof must pass, so a failed, undecided or timed-out task fails the target
+$(formal_proofs:%=formal-%): formal-%:
+	@mkdir -p $(formal_build)
+	cd $(formal_root) && $(SBY) -f --prefix $(formal_build)/$* formal/$*.sby \
+		> $(formal_build)/$*.log 2>&1 || true
+	@status=0; \
+	for task in $$(sed -n '/^\[tasks\]/,/^$$/{/^\[/d;/^$$/d;s/ .*//;p}' $(formal_root)/formal/$*.sby); do \
+	  result=$$(cut -d' ' -f1 $(formal_build)/$*_$$task/status 2>/dev/null); \
+	  echo "formal $*/$$task: $${result:-NO RESULT}"; \
+	  [ "$$result" = PASS ] || status=1; \
+	done; \
+	[ $$status = 0 ] || { grep -h "summary\|DONE" $(formal_build)/$*.log; exit 1; }
