@@ -14,10 +14,13 @@ PARAMS_slim := -GLineBEnable=0 -GCoalesce=0
 
 UNIT_TESTS := unit-common unit-rx_parse unit-seq_win unit-pos_mac unit-lot_round unit-orders unit-ctrl
 
-.PHONY: all lint test elab model synth pnr check-tools clean \
+.PHONY: all signoff lint test elab model synth pnr check-tools clean \
 	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
+
+# the sign-off checks that continuous integration adds
+signoff: coverage formal mutants
 
 check-tools:
 	@for tool in verilator slang gcc $(firstword $(SIM_RUN)) $(firstword $(ELAB_LINT)); do \
@@ -59,6 +62,9 @@ test: $(UNIT_TESTS) tb-regress
 -include dv/unit/ctrl/ctrl.mk
 -include dv/tb.mk
 -include tools/synth.mk
+-include formal/formal.mk
+-include mutants/mutants.mk
+-include coverage/coverage.mk
 
 # protocol models, run outside continuous integration
 model:
