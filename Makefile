@@ -23,7 +23,7 @@ all: lint test elab
 signoff: coverage formal mutants
 
 check-tools:
-	@for tool in verilator slang gcc $(firstword $(SIM_RUN)) $(firstword $(ELAB_LINT)); do \
+	@for tool in verilator verilator_coverage slang gcc python3 sby yosys $(firstword $(SIM_RUN)) $(firstword $(ELAB_LINT)); do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
