@@ -313,7 +313,8 @@ number accepted in a line's open frame is that line's provisional mark.
 
 The host enables a session with its first expected number, which becomes E
 (``SESSION_ENABLE``). ``SESSION_RESYNC`` does the same on a session in any
-state, and ``SESSION_DISABLE`` disables it. A record of a disabled session is
+state (as does ``SESSION_ENABLE`` on an enabled session), and
+``SESSION_DISABLE`` disables it. Session commands raise no gap events. A record of a disabled session is
 dropped and counted (``WIN_DISABLED``). A session command clears the session's
 bitmap and marks. Fills that were already issued keep their verdict handling in
 the positions (commit or roll back), but the window no longer tracks them.
@@ -347,7 +348,8 @@ order.
 
 A record beyond the window inhibits hedging while its frame is open. When that
 frame's verdict is good, the session becomes ``STALE`` (``STALE`` event,
-``WIN_STALE``), and stays so until the host resyncs or disables it. When the
+``WIN_STALE``), and stays so until the host resyncs or disables it. A stale
+session raises no further ``STALE`` or gap events and runs no gap timer. When the
 frame fails, the record is forgotten. A corrupted sequence number in a failed
 frame therefore never makes a session stale.
 
@@ -1013,7 +1015,8 @@ Events
 ~~~~~~
 
 Events are four 32-bit words. Word 0 bits 31:24 hold the type. Critical events
-have types below 0x10.
+have types below 0x10. A 64-bit number in words 1 and 2 has its bits 31:0 in
+word 1.
 
 .. list-table::
    :header-rows: 1
