@@ -62,4 +62,22 @@ module btw_fifo_chk #(
   ))
   else $error("btw_fifo_chk: word pushed into an empty FIFO is not at the head");
 
+  // order, against a queue kept by the checker
+  logic [Width-1:0] expected[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected.delete();
+    end else begin
+      if (popped) void'(expected.pop_front());
+      if (pushed) expected.push_back(push_data);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) count == $unsigned(CountWidth'(expected.size())))
+  else $error("btw_fifo_chk: count %0d, %0d words pushed and not popped", count, expected.size());
+
+  assert property (@(posedge clk) disable iff (!rst_n) !empty |-> pop_data == expected[0])
+  else $error("btw_fifo_chk: head %h is not the oldest word %h", pop_data, expected[0]);
+
 endmodule

@@ -111,6 +111,14 @@ module btw_pos_mac_chk
       alloc_ok |-> !pending[alloc_idx] && !failed[alloc_idx] && !released[alloc_idx])
   else $error("btw_pos_mac_chk: undo entry %0d reused before it was seen free", alloc_idx);
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_ok |-> alloc_idx[UndoIdxWidth-1] == fill_item.line)
+  else $error("btw_pos_mac_chk: undo entry %0d taken from the other line's pool", alloc_idx);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(released) && (released & ~failed) == '0)
+  else $error("btw_pos_mac_chk: release of an entry that has not failed");
+
   assert property (@(posedge clk) disable iff (!rst_n) (pending & failed) == '0)
   else $error("btw_pos_mac_chk: undo entry both pending and failed");
 
@@ -132,6 +140,12 @@ module btw_pos_mac_chk
   end
 
   for (genvar i = 0; i < UndoEntries; i++) begin : g_entry
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(pending[i]) |-> $past(
+        fill_valid && fill_item.kind inside {WIN_COMMIT, WIN_ROLLBACK}
+        && fill_item.line == $unsigned(1'(i / UndoPerLine))
+    ))
+    else $error("btw_pos_mac_chk: entry %0d left pending without its line's verdict", i);
+
     assert property (@(posedge clk) disable iff (!rst_n) $fell(
         failed[i]
     ) |-> undo_seen[ReleaseDelay] && undo_seen_idx[ReleaseDelay] == i)

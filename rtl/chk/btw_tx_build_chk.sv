@@ -97,6 +97,18 @@ module btw_tx_build_chk
   ))
   else $error("btw_tx_build_chk: last beat presented while a dependency is pending or failed");
 
+  // a message whose dependency failed must end in an abort
+  logic dep_failed_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dep_failed_seen <= 1'b0;
+    else if (start) dep_failed_seen <= (start_set & dep_failed) != '0;
+    else if ((dep_set & dep_failed) != '0) dep_failed_seen <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) done && done_commit |-> !dep_failed_seen)
+  else $error("btw_tx_build_chk: message committed after one of its dependencies failed");
+
   // completion
   assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(
       m_tvalid && m_tready && m_tlast
