@@ -1082,6 +1082,14 @@ units in one cycle in a fixed order (window, positions, lot table, egress). The
 data path never waits for the host. A pop in the same cycle as an arriving
 event takes effect after that event's admission check.
 
+The two oldest queued events are held in flops, and an event is written to the
+event queue RAM only while two or more older events are queued. Each event
+read from the RAM is checked once, as it moves up to the flops. A single-bit
+error is corrected and counted (``ECC_EVQ_CORR``). An uncorrectable word counts
+``ECC_EVQ_UNCORR`` and keeps its place in the queue, and its words are
+delivered as decoded, so the host must treat that event as unreliable. It has
+no other effect.
+
 Testbench access to the memories
 --------------------------------
 
@@ -1134,3 +1142,5 @@ kept in flops (``g_flop.mem``).
 
 Within a code word, the data bits are the low bits (the fields of the entry in
 declaration order, the first field highest) and the check bits are above them.
+The event queue's 144-bit word holds two 72-bit code words. Bits 71:0 protect
+event words w1 and w0 (w0 lowest), and bits 143:72 protect w3 and w2.
