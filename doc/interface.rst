@@ -1142,5 +1142,9 @@ kept in flops (``g_flop.mem``).
 
 Within a code word, the data bits are the low bits (the fields of the entry in
 declaration order, the first field highest) and the check bits are above them.
-The event queue's 144-bit word holds two 72-bit code words. Bits 71:0 protect
+The unstarted-order word holds a 73-bit code word (65 data and 8 check bits)
+and the order queue word a 15-bit code word (a 10-bit underlying and 5 check
+bits). Their bits above the code word are written as zero and never read, so a
+flip there has no effect and is not counted. The event queue's 144-bit word
+holds two 72-bit code words. Bits 71:0 protect
 event words w1 and w0 (w0 lowest), and bits 143:72 protect w3 and w2.
