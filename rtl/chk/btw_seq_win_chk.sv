@@ -56,10 +56,12 @@ module btw_seq_win_chk
   ));
 
   a_live_fill_not_displaced :
-  assert property (live_valid |-> ##1 fill_valid && fill_item.kind == WIN_FILL);
+  assert property (live_valid |-> ##2 fill_valid && fill_item.kind == WIN_FILL && !fill_item.replay);
 
   a_one_outcome :
-  assert property ($onehot0({result.accept, result.duplicate, result.disabled, result.verdict}));
+  assert property ($onehot0(
+      {result.accept, result.park, result.duplicate, result.disabled, result.verdict}
+  ));
 
   // the inhibit never drops while a hole remains, except for the record
   // in the merge slot that fills the last one
@@ -216,9 +218,9 @@ bind btw_seq_win btw_seq_win_chk u_seq_win_chk (
     .line_count  ({u_merge.g_line[1].u_queue.count, u_merge.g_line[0].u_queue.count}),
     .head_valid  (head_valid),
     .head_age    (u_merge.head_age),
-    .live_valid  (u_out.live_valid_q),
-    .verdict_push(result.verdict),
-    .verdict_full(u_out.u_verdict_queue.full),
-    .verdict_pop (u_out.verdict_pop),
+    .live_valid  (result.accept),
+    .verdict_push(u_out.defer_push),
+    .verdict_full(u_out.u_defer_queue.full),
+    .verdict_pop (u_out.defer_pop),
     .event_count (u_evq.count)
 );

@@ -38,6 +38,12 @@ module btw_seq_win
   btw_reject_e                                      reject;
   btw_win_item_t                                    fill_item;
   btw_win_item_t                                    verdict_item;
+  btw_win_copy_t                                    park_index;
+  btw_win_copies_t                                  replay;
+  btw_win_copies_t                                  replay_open;
+  btw_win_copies_t [   NumLines-1:0]                replay_free;
+  logic                                             replay_lookup;
+  logic            [ OptIdWidth-1:0]                replay_opt_id;
 
   // line inputs, without line B in the slim build
   assign rec_valid[LineA] = rec_a.rec_valid;
@@ -89,13 +95,18 @@ module btw_seq_win
       .frame_slot   (frame_slot),
       .lost_request (lost_request),
       .result       (result),
+      .park_index   (park_index),
+      .replay       (replay),
+      .replay_open  (replay_open),
+      .replay_free  (replay_free),
       .gap_inhibit  (gap_inhibit),
       .session_state(session_state)
   );
 
-  // every record in the merge slot is looked up
-  assign lkp.req_valid  = op.op == MRG_REC;
-  assign lkp.req_opt_id = op.rec.opt_id_raw[OptIdWidth-1:0];
+  // every record in the merge slot is looked up, and replays use the port
+  // in other cycles
+  assign lkp.req_valid  = op.op == MRG_REC || replay_lookup;
+  assign lkp.req_opt_id = op.op == MRG_REC ? op.rec.opt_id_raw[OptIdWidth-1:0] : replay_opt_id;
 
   // record checks, in order of precedence
   always_comb begin
@@ -127,14 +138,23 @@ module btw_seq_win
   end
 
   btw_win_out u_out (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .fill_push   (result.accept),
-      .fill_item   (fill_item),
-      .verdict_push(result.verdict),
-      .verdict_item(verdict_item),
-      .out_valid   (fill.valid),
-      .out_item    (fill.item)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .record_slot  (op.op == MRG_REC),
+      .fill_push    (result.accept),
+      .fill_item    (fill_item),
+      .park_push    (result.park),
+      .park_line    (op.line),
+      .park_index   (park_index),
+      .verdict_push (result.verdict),
+      .verdict_item (verdict_item),
+      .replay       (replay),
+      .replay_open  (replay_open),
+      .replay_free  (replay_free),
+      .replay_lookup(replay_lookup),
+      .replay_opt_id(replay_opt_id),
+      .out_valid    (fill.valid),
+      .out_item     (fill.item)
   );
 
   btw_win_evq u_evq (
@@ -153,8 +173,8 @@ module btw_seq_win
     end else begin
       cnt_inc[CNT_WIN_ACCEPTED]  <= result.accept;
       cnt_inc[CNT_WIN_DUPLICATE] <= result.duplicate;
-      cnt_inc[CNT_WIN_PARKED]    <= 1'b0;
-      cnt_inc[CNT_WIN_REPLAYED]  <= 1'b0;
+      cnt_inc[CNT_WIN_PARKED]    <= result.park;
+      cnt_inc[CNT_WIN_REPLAYED]  <= replay_lookup;
       cnt_inc[CNT_WIN_LOST]      <= result.lost;
       cnt_inc[CNT_WIN_STALE]     <= result.stale_set;
       cnt_inc[CNT_WIN_DISABLED]  <= result.disabled;

@@ -17,6 +17,10 @@ module btw_win_core
     output logic            [     NumLines-1:0][SlotWidth-1:0] frame_slot,
     output logic            [  NumSessions-1:0]                lost_request,
     output btw_win_result_t                                    result,
+    output btw_win_copy_t                                      park_index,
+    output btw_win_copies_t                                    replay,
+    output btw_win_copies_t                                    replay_open,
+    input  btw_win_copies_t [     NumLines-1:0]                replay_free,
     output logic                                               gap_inhibit,
     output logic            [  NumSessions-1:0][          1:0] session_state
 );
@@ -29,6 +33,12 @@ module btw_win_core
   btw_win_frame_t [   NumLines-1:0]                 frame_d;
   logic           [   NumLines-1:0][WindowSize-1:0] pend_mask_q;
   logic           [   NumLines-1:0][WindowSize-1:0] pend_mask_d;
+  btw_win_park_t  [   NumLines-1:0]                 park_q;
+  btw_win_park_t  [   NumLines-1:0]                 park_d;
+  logic           [   NumLines-1:0][WindowSize-1:0] park_mask_q;
+  logic           [   NumLines-1:0][WindowSize-1:0] park_mask_d;
+  logic           [   NumLines-1:0][WindowSize-1:0] open_mask_q;
+  logic           [   NumLines-1:0][WindowSize-1:0] open_mask_d;
 
   logic           [NumSessions-1:0][  SeqWidth-1:0] commit_point;
   logic           [   NumLines-1:0]                 unseen;
@@ -111,11 +121,20 @@ module btw_win_core
       .frame         (frame_q),
       .pend_mask     (pend_mask_q),
       .lost_range    (lost_range_q),
+      .park          (park_q),
+      .park_mask     (park_mask_q),
+      .open_mask     (open_mask_q),
       .ses_next      (ses_op_next),
       .row_next      (row_next),
       .row_write     (row_write),
       .frame_next    (frame_d),
       .pend_mask_next(pend_mask_d),
+      .park_next     (park_d),
+      .park_mask_next(park_mask_d),
+      .open_mask_next(open_mask_d),
+      .park_index    (park_index),
+      .replay        (replay),
+      .replay_open   (replay_open),
       .timer_restart (timer_restart),
       .advance       (advance),
       .result        (result)
@@ -183,13 +202,18 @@ module btw_win_core
     if (!rst_n) begin
       ses_q         <= '0;
       frame_q       <= '0;
+      park_q        <= '0;
       fwd_advance_q <= '0;
       fwd_slot_q    <= '0;
       gap_inhibit   <= 1'b0;
       session_state <= '0;
     end else begin
-      ses_q         <= ses_d;
-      frame_q       <= frame_d;
+      ses_q   <= ses_d;
+      frame_q <= frame_d;
+      park_q  <= park_d;
+      for (int x = 0; x < NumLines; x++) begin
+        park_q[x].busy <= (park_q[x].busy | (x == int'(op.line) ? '0 : replay)) & ~replay_free[x];
+      end
       fwd_advance_q <= advance;
       fwd_slot_q    <= slot;
       gap_inhibit   <= any_reason && !early;
@@ -205,6 +229,8 @@ module btw_win_core
   // bitmaps and pending masks are written whole before use
   always_ff @(posedge clk) begin
     pend_mask_q  <= pend_mask_d;
+    park_mask_q  <= park_mask_d;
+    open_mask_q  <= open_mask_d;
     lost_range_q <= lost_range;
     ses_sel_q    <= ses_sel_d;
     row_sel_q    <= row_sel_d;

@@ -10,11 +10,20 @@ module btw_win_op
     input  btw_win_frame_t  [  NumLines-1:0]                 frame,
     input  logic            [  NumLines-1:0][WindowSize-1:0] pend_mask,
     input  logic            [WindowSize-1:0]                 lost_range,
+    input  btw_win_park_t   [  NumLines-1:0]                 park,
+    input  logic            [  NumLines-1:0][WindowSize-1:0] park_mask,
+    input  logic            [  NumLines-1:0][WindowSize-1:0] open_mask,
     output btw_win_ses_t                                     ses_next,
     output logic            [WindowSize-1:0]                 row_next,
     output logic                                             row_write,
     output btw_win_frame_t  [  NumLines-1:0]                 frame_next,
     output logic            [  NumLines-1:0][WindowSize-1:0] pend_mask_next,
+    output btw_win_park_t   [  NumLines-1:0]                 park_next,
+    output logic            [  NumLines-1:0][WindowSize-1:0] park_mask_next,
+    output logic            [  NumLines-1:0][WindowSize-1:0] open_mask_next,
+    output btw_win_copy_t                                    park_index,
+    output btw_win_copies_t                                  replay,
+    output btw_win_copies_t                                  replay_open,
     output logic                                             timer_restart,
     output logic            [  OffWidth-1:0]                 advance,
     output btw_win_result_t                                  result
@@ -30,6 +39,7 @@ module btw_win_op
   logic         [      NumLines-1:0][  OffWidth-1:0] frame_mark_off;
   logic         [      NumLines-1:0][MaxRecords-1:0] above_committed;
   logic         [    MaxRecords-1:0]                 below_own_mark;
+  logic         [PendCountWidth-1:0]                 own_pend_count;
 
   // record
   logic signed  [        OffWidth:0]                 rec_off_fwd;
@@ -39,12 +49,38 @@ module btw_win_op
   logic         [      OffWidth-1:0]                 rec_end;
   logic         [      IdxWidth-1:0]                 rec_idx;
   logic         [PendCountWidth-1:0]                 rec_slot_in_frame;
+  logic                                              pending_own;
+  logic                                              pending_other;
+  logic                                              parked_own;
+  logic         [   ParkPerLine-1:0]                 park_free;
+  logic                                              park_room;
+
+  // parked copies of the other line
+  logic         [   ParkPerLine-1:0]                 copies_open;
+  logic         [   ParkPerLine-1:0]                 copies_passed;
+  logic         [   ParkPerLine-1:0]                 own_open;
+  logic         [   ParkPerLine-1:0]                 own_passed;
+  logic         [      OffWidth-1:0]                 copies_open_off;
+  logic         [      OffWidth-1:0]                 copies_passed_off;
+  logic         [      OffWidth-1:0]                 other_mark_off;
+  logic                                              raise_committed;
+  logic                                              raise_other_mark;
+  logic         [      OffWidth-1:0]                 fail_committed_off;
+  logic         [      OffWidth-1:0]                 fail_committed_end;
+  logic         [      OffWidth-1:0]                 fail_other_mark_off;
+  logic         [      OffWidth-1:0]                 fail_other_mark_end;
+  logic         [PendCountWidth-1:0]                 copies_count;
+  logic         [PendCountWidth-1:0]                 copies_below;
+  logic         [  PendCountWidth:0]                 copies_between;
+  logic         [      OffWidth-1:0]                 own_passed_top_end;
+  logic                                              replaying;
 
   // verdict
   logic                                              vrd_active;
   logic         [PendCountWidth-1:0]                 own_above;
   logic         [PendCountWidth-1:0]                 own_below;
   logic         [PendCountWidth-1:0]                 other_between;
+  logic         [      OffWidth-1:0]                 top_after_fail_off;
   logic         [      OffWidth-1:0]                 top_after_fail_end;
 
   // declaration and commit point advance
@@ -89,12 +125,12 @@ module btw_win_op
   always_comb begin
     for (int x = 0; x < NumLines; x++) begin
       tracks[x] = frame[x].open && frame[x].slot == slot;
-      frame_mark_off[x] = frame[x].count != '0 ?
+      frame_mark_off[x] = frame[x].pend != '0 ?
           span(frame[x].mark_end, ses.commit_point[OffWidth-1:0]) : '0;
       for (int k = 0; k < MaxRecords; k++) begin
         logic [OffWidth-1:0] from_committed;
         from_committed = frame[x].pos[k] - ses.committed_end;
-        above_committed[x][k] = PendCountWidth'(k) < frame[x].count && !from_committed[IdxWidth];
+        above_committed[x][k] = frame[x].pend[k] && !from_committed[IdxWidth];
       end
     end
     for (int k = 0; k < MaxRecords; k++) begin
@@ -113,6 +149,21 @@ module btw_win_op
   assign rec_idx = op.rec.seq[IdxWidth-1:0];
   assign rec_slot_in_frame = frame[line].open ? frame[line].count : '0;
 
+  // a number pending on the other line is parked on this one, unless this
+  // line already holds a copy. A copy parked on the other line means the
+  // number is pending on this line, which makes it a duplicate anyway.
+  assign pending_own = frame[line].open && pend_mask[line][rec_idx];
+  assign pending_other = tracks[other] && pend_mask[other][rec_idx];
+  assign parked_own = tracks[other] && park_mask[line][rec_idx];
+  assign park_free = ~(park[line].valid | park[line].busy);
+  assign park_room = park_free != '0;
+
+  always_comb begin
+    park_index = '0;
+    for (int e = ParkPerLine - 1; e >= 0; e--) begin
+      if (park_free[e]) park_index = ParkIdxWidth'(e);
+    end
+  end
   // numbers of the frame above the committed mark, and of the other line
   // between that mark and this frame's own
   always_comb begin
@@ -125,10 +176,69 @@ module btw_win_op
     end
   end
 
-  assign own_below = frame[line].count - own_above;
+  assign own_pend_count = ones(frame[line].pend);
+  assign own_below = own_pend_count - own_above;
   assign vrd_active = tracks[line] && ses.enabled;
-  assign top_after_fail_end = tracks[other] && frame_mark_off[other] > committed_off ?
-      frame[other].mark_end : ses.committed_end;
+
+  // After a failed verdict the copies parked on the other line are replayed.
+  // Those whose own frame passed commit and may raise the committed mark, and
+  // the others join the other line's open frame and may raise its mark.
+  assign copies_open = park[other].valid & park[other].open;
+  assign copies_passed = park[other].valid & ~park[other].open;
+  assign own_open = park[line].valid & park[line].open;
+  assign own_passed = park[line].valid & ~park[line].open;
+  assign copies_open_off = copies_open != '0 ? span(
+      park[other].open_top_end, ses.commit_point[OffWidth-1:0]
+  ) : '0;
+  assign copies_passed_off = copies_passed != '0 ? span(
+      park[other].passed_top_end, ses.commit_point[OffWidth-1:0]
+  ) : '0;
+  assign other_mark_off = tracks[other] ? frame_mark_off[other] : '0;
+
+  assign raise_committed = copies_passed_off > committed_off;
+  assign fail_committed_off = raise_committed ? copies_passed_off : committed_off;
+  assign fail_committed_end = raise_committed ? park[other].passed_top_end : ses.committed_end;
+  assign raise_other_mark = copies_open_off > other_mark_off;
+  assign fail_other_mark_off = raise_other_mark ? copies_open_off : other_mark_off;
+  assign fail_other_mark_end = raise_other_mark ? park[other].open_top_end : frame[other].mark_end;
+
+  assign top_after_fail_off = fail_other_mark_off > fail_committed_off ?
+      fail_other_mark_off : fail_committed_off;
+  assign top_after_fail_end = fail_other_mark_off > fail_committed_off ?
+      fail_other_mark_end : fail_committed_end;
+
+  // copies below the committed mark, and copies and pending numbers of the
+  // other line between that mark and the raised one
+  always_comb begin
+    copies_count   = ones(park[other].valid);
+    copies_below   = '0;
+    copies_between = '0;
+    for (int e = 0; e < ParkPerLine; e++) begin
+      logic [OffWidth-1:0] from_committed;
+      logic [OffWidth-1:0] from_raised;
+      from_committed = park[other].off[e] - ses.committed_end;
+      from_raised = park[other].off[e] - park[other].passed_top_end;
+      copies_below = copies_below +
+          PendCountWidth'(park[other].valid[e] && from_committed[IdxWidth]);
+      copies_between = copies_between + (PendCountWidth + 1)'(park[other].valid[e] &&
+          !from_committed[IdxWidth] && from_raised[IdxWidth]);
+    end
+    for (int k = 0; k < MaxRecords; k++) begin
+      logic [OffWidth-1:0] from_raised;
+      from_raised = frame[other].pos[k] - park[other].passed_top_end;
+      copies_between = copies_between + (PendCountWidth + 1)'(tracks[other] &&
+          above_committed[other][k] && from_raised[IdxWidth]);
+    end
+  end
+
+  assign replaying = op.op == MRG_VRD && op.vrd != VRD_OK && vrd_active;
+
+  // the line's own open copies pass with a good verdict
+  assign own_passed_top_end = own_passed != '0 && span(
+      park[line].passed_top_end, ses.commit_point[OffWidth-1:0]
+  ) > span(
+      park[line].open_top_end, ses.commit_point[OffWidth-1:0]
+  ) ? park[line].passed_top_end : park[line].open_top_end;
 
   // declared numbers count as seen, and pending numbers stop the advance
   assign lost_valid = op.op == MRG_LOST && ses.enabled && ses.timer_run && ses.timer_count == '0;
@@ -137,8 +247,14 @@ module btw_win_op
   always_comb begin
     committed_row = marked_row;
     for (int x = 0; x < NumLines; x++) begin
-      exclude[x] = tracks[x] && !(op.op == MRG_VRD && x == int'(line));
-      if (exclude[x]) committed_row = committed_row & ~pend_mask[x];
+      exclude[x] = tracks[x] && !(op.op == MRG_VRD && op.vrd == VRD_OK && x == int'(line));
+      if (exclude[x]) begin
+        if (replaying && x == int'(line)) begin
+          committed_row = committed_row & ~(pend_mask[x] & ~(park_mask[other] & ~open_mask[other]));
+        end else begin
+          committed_row = committed_row & ~pend_mask[x];
+        end
+      end
     end
   end
 
@@ -153,7 +269,8 @@ module btw_win_op
 
   // the new commit point is the first slot not committed, and passing slot
   // 511 carries into the upper bits
-  assign advancing = lost_valid || (op.op == MRG_VRD && op.vrd == VRD_OK && vrd_active);
+  assign advancing = lost_valid || (op.op == MRG_VRD && op.vrd == VRD_OK && vrd_active) ||
+      (replaying && copies_passed != '0);
   assign run = advancing ? free_run : '0;
   assign advanced_point[IdxWidth-1:0] = free_found ? free_index : base_idx;
   assign advanced_point[SeqWidth-1:IdxWidth] = !free_found || free_index < base_idx ?
@@ -164,7 +281,8 @@ module btw_win_op
     if (advancing) advance = free_found ? OffWidth'(free_distance) : OffWidth'(WindowSize);
   end
 
-  assign seen_row = op.op == MRG_VRD && tracks[line] ? row & ~pend_mask[line] : row;
+  assign seen_row = op.op == MRG_VRD && tracks[line] ?
+      row & ~(pend_mask[line] & ~park_mask[other]) : row;
 
   // only the slot of the lowest unseen number is wanted
   /* verilator lint_off PINCONNECTEMPTY */
@@ -185,6 +303,11 @@ module btw_win_op
     row_write = 1'b0;
     frame_next = frame;
     pend_mask_next = pend_mask;
+    park_next = park;
+    park_mask_next = park_mask;
+    open_mask_next = open_mask;
+    replay = '0;
+    replay_open = '0;
     timer_restart = 1'b0;
     primary_valid = 1'b0;
     primary_event = '0;
@@ -197,11 +320,30 @@ module btw_win_op
           frame_next[line].open = 1'b1;
           frame_next[line].slot = op.rec.slot;
           frame_next[line].count = '0;
+          frame_next[line].pend = '0;
           frame_next[line].beyond = 1'b0;
           pend_mask_next[line] = '0;
+          park_mask_next[other] = '0;
+          open_mask_next[other] = '0;
         end
         if (!ses.enabled) begin
           result.disabled = 1'b1;
+        end else if (!rec_below && !rec_beyond && row[rec_idx] && pending_other && !pending_own &&
+                     !parked_own && park_room) begin
+          result.park = 1'b1;
+          frame_next[line].pos[rec_slot_in_frame[PendCountWidth-2:0]] = op.rec.seq[OffWidth-1:0];
+          frame_next[line].count = rec_slot_in_frame + 1'b1;
+          park_next[line].valid[park_index] = 1'b1;
+          park_next[line].open[park_index] = 1'b1;
+          park_next[line].off[park_index] = op.rec.seq[OffWidth-1:0];
+          park_next[line].pos[park_index] = rec_slot_in_frame[PendCountWidth-2:0];
+          if (own_open == '0 || rec_off >= span(
+                  park[line].open_top_end, ses.commit_point[OffWidth-1:0]
+              )) begin
+            park_next[line].open_top_end = rec_end;
+          end
+          park_mask_next[line][rec_idx] = 1'b1;
+          open_mask_next[line][rec_idx] = 1'b1;
         end else if (rec_below || (!rec_beyond && row[rec_idx])) begin
           result.duplicate = 1'b1;
         end else if (rec_beyond) begin
@@ -215,6 +357,7 @@ module btw_win_op
           row_write = 1'b1;
           frame_next[line].pos[rec_slot_in_frame[PendCountWidth-2:0]] = op.rec.seq[OffWidth-1:0];
           frame_next[line].count = rec_slot_in_frame + 1'b1;
+          frame_next[line].pend[rec_slot_in_frame[PendCountWidth-2:0]] = 1'b1;
           pend_mask_next[line][rec_idx] = 1'b1;
           if (rec_off >= frame_mark_off[line]) begin
             frame_next[line].mark_end = rec_end;
@@ -237,8 +380,26 @@ module btw_win_op
         result.verdict_good = op.vrd == VRD_OK;
         frame_next[line].open = 1'b0;
         frame_next[line].count = '0;
+        frame_next[line].pend = '0;
         frame_next[line].beyond = 1'b0;
         pend_mask_next[line] = '0;
+
+        // the other line's copies of this frame's numbers are dropped or
+        // replayed, and this line's own open copies pass or are dropped
+        park_next[other].valid = '0;
+        park_next[other].open = '0;
+        park_mask_next[other] = '0;
+        open_mask_next[other] = '0;
+        park_next[line].open = '0;
+        open_mask_next[line] = '0;
+        if (op.vrd == VRD_OK) begin
+          park_next[line].passed_top_end = own_open != '0 ? own_passed_top_end :
+              park[line].passed_top_end;
+        end else begin
+          park_next[line].valid = own_passed;
+          park_mask_next[line]  = park_mask[line] & ~open_mask[line];
+        end
+
         if (vrd_active && op.vrd == VRD_OK) begin
           row_next = row & ~run;
           row_write = 1'b1;
@@ -256,13 +417,26 @@ module btw_win_op
             primary_event.base = frame[line].beyond_seq;
           end
         end else if (vrd_active) begin
-          row_next = row & ~pend_mask[line];
+          row_next  = row & ~(pend_mask[line] & ~park_mask[other]) & ~run;
           row_write = 1'b1;
+          if (advancing) ses_next.commit_point = advanced_point;
+          ses_next.committed_end = fail_committed_end;
           ses_next.top_end = top_after_fail_end;
-          ses_next.holes = ses.holes - (ses.top_end - top_after_fail_end) +
-              OffWidth'(frame[line].count);
-          ses_next.holes_committed = ses.holes_committed + OffWidth'(own_below);
-          timer_restart = own_below != '0;
+          ses_next.holes = ses.holes - top_off + top_after_fail_off +
+              OffWidth'(own_pend_count) - OffWidth'(copies_count);
+          ses_next.holes_committed = ses.holes_committed + OffWidth'(own_below) -
+              OffWidth'(copies_below) + (fail_committed_off - committed_off) -
+              (raise_committed ? OffWidth'(copies_between) : '0);
+          timer_restart = own_below != copies_below;
+
+          // replays of open copies are pending on the other line's frame
+          replay = park[other].valid;
+          replay_open = copies_open;
+          pend_mask_next[other] = pend_mask[other] | open_mask[other];
+          frame_next[other].mark_end = fail_other_mark_end;
+          for (int e = 0; e < ParkPerLine; e++) begin
+            if (copies_open[e]) frame_next[other].pend[park[other].pos[e]] = 1'b1;
+          end
         end
       end
 
@@ -277,8 +451,15 @@ module btw_win_op
         for (int x = 0; x < NumLines; x++) begin
           if (tracks[x]) begin
             frame_next[x].count = '0;
+            frame_next[x].pend = '0;
             frame_next[x].beyond = 1'b0;
             pend_mask_next[x] = '0;
+          end
+          if (tracks[NumLines-1-x]) begin
+            park_next[x].valid = '0;
+            park_next[x].open  = '0;
+            park_mask_next[x]  = '0;
+            open_mask_next[x]  = '0;
           end
         end
       end

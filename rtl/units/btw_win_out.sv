@@ -2,56 +2,194 @@ module btw_win_out
   import btw_pkg::*;
   import btw_win_pkg::*;
 (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  logic          fill_push,
-    input  btw_win_item_t fill_item,
-    input  logic          verdict_push,
-    input  btw_win_item_t verdict_item,
-    output logic          out_valid,
-    output btw_win_item_t out_item
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             record_slot,
+    input  logic                             fill_push,
+    input  btw_win_item_t                    fill_item,
+    input  logic                             park_push,
+    input  logic                             park_line,
+    input  btw_win_copy_t                    park_index,
+    input  logic                             verdict_push,
+    input  btw_win_item_t                    verdict_item,
+    input  btw_win_copies_t                  replay,
+    input  btw_win_copies_t                  replay_open,
+    output btw_win_copies_t [  NumLines-1:0] replay_free,
+    output logic                             replay_lookup,
+    output logic            [OptIdWidth-1:0] replay_opt_id,
+    output logic                             out_valid,
+    output btw_win_item_t                    out_item
 );
 
-  logic          live_valid_q;
-  btw_win_item_t live_item_q;
-  logic          verdict_empty;
-  logic          verdict_pop;
-  btw_win_item_t verdict_head;
+  localparam int CopyAddrWidth = $clog2(NumLines * ParkPerLine);
 
-  // verdict items wait for a cycle without a live fill. The bound checker
-  // watches the queue's fill level.
+  // verdicts and their replays wait here in decision order
+  logic            defer_push;
+  btw_win_defer_t  defer_in;
+  logic            defer_pop;
+  btw_win_defer_t  defer_head;
+  logic            defer_empty;
+  logic            head_verdict_sent;
+  btw_win_copies_t head_replays_sent;
+  logic            head_verdict_left;
+  btw_win_copies_t head_replays_left;
+  btw_win_copy_t   head_copy;
+  logic            head_replay_line;
+  btw_win_item_t   head_verdict;
+
+  // the next deferred item, ready for a cycle without a record
+  logic            next_valid;
+  logic            next_replay;
+  btw_win_item_t   next_verdict;
+  logic            next_line;
+  logic            next_pending;
+  logic            next_take;
+  logic            next_load;
+  btw_win_item_t   next_item;
+  btw_win_item_t   copy_item;
+  logic            bypass;
+
+  logic            stage_valid;
+  btw_win_item_t   stage_item;
+
+  // Queued behind earlier items, a verdict goes in whole. Straight to the
+  // output, only its replays are queued.
+  assign bypass = verdict_push && defer_empty && !next_valid;
+  assign defer_push = verdict_push && (!bypass || replay != '0);
+
+  always_comb begin
+    defer_in = '0;
+    defer_in.verdict = !bypass;
+    defer_in.kind = verdict_item.kind;
+    defer_in.line = verdict_item.line;
+    defer_in.slot = verdict_item.slot;
+    defer_in.replay = replay;
+    defer_in.replay_open = replay_open;
+  end
+
   /* verilator lint_off PINCONNECTEMPTY */
   btw_fifo #(
-      .Width($bits(btw_win_item_t)),
+      .Width($bits(btw_win_defer_t)),
       .Depth(VerdictQueueDepth)
-  ) u_verdict_queue (
+  ) u_defer_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (verdict_push),
-      .push_data(verdict_item),
+      .push     (defer_push),
+      .push_data(defer_in),
       .full     (),
-      .pop      (verdict_pop),
-      .pop_data (verdict_head),
-      .empty    (verdict_empty),
+      .pop      (defer_pop),
+      .pop_data (defer_head),
+      .empty    (defer_empty),
       .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign verdict_pop = !live_valid_q && !verdict_empty;
+  assign head_verdict_left = !defer_empty && defer_head.verdict && !head_verdict_sent;
+  assign head_replays_left = defer_empty ? '0 : defer_head.replay & ~head_replays_sent;
+  assign head_replay_line  = !defer_head.line;
+
+  always_comb begin
+    head_copy = '0;
+    for (int e = ParkPerLine - 1; e >= 0; e--) begin
+      if (head_replays_left[e]) head_copy = ParkIdxWidth'(e);
+    end
+  end
+
+  // the head's verdict first, then its replays one at a time
+  assign next_take = next_valid && !record_slot;
+  assign next_load = (!next_valid || next_take) && !defer_empty;
+  assign defer_pop = next_load &&
+      (head_verdict_left ? head_replays_left == '0 :
+                           (head_replays_left & ~(ParkPerLine'(1) << head_copy)) == '0);
+
+  always_comb begin
+    replay_free = '0;
+    if (next_load && !head_verdict_left) replay_free[head_replay_line][head_copy] = 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      live_valid_q <= 1'b0;
-      out_valid    <= 1'b0;
+      head_verdict_sent <= 1'b0;
+      head_replays_sent <= '0;
+      next_valid        <= 1'b0;
+      next_replay       <= 1'b0;
     end else begin
-      live_valid_q <= fill_push;
-      out_valid    <= live_valid_q || !verdict_empty;
+      if (defer_pop) begin
+        head_verdict_sent <= 1'b0;
+        head_replays_sent <= '0;
+      end else if (next_load && head_verdict_left) begin
+        head_verdict_sent <= 1'b1;
+      end else if (next_load) begin
+        head_replays_sent[head_copy] <= 1'b1;
+      end
+      if (next_load) begin
+        next_valid  <= 1'b1;
+        next_replay <= !head_verdict_left;
+      end else if (next_take) begin
+        next_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    head_verdict = '0;
+    head_verdict.kind = defer_head.kind;
+    head_verdict.line = defer_head.line;
+    head_verdict.slot = defer_head.slot;
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_load) begin
+      next_verdict <= head_verdict;
+      next_line    <= head_replay_line;
+      next_pending <= defer_head.replay_open[head_copy];
+    end
+  end
+
+  // copies are stored as their fills when parked and read back for a replay
+  btw_ram_1r1w #(
+      .Depth(NumLines * ParkPerLine),
+      .Width($bits(btw_win_item_t))
+  ) u_copies (
+      .clk    (clk),
+      .rd_en  (next_load && !head_verdict_left),
+      .rd_addr({head_replay_line, head_copy}),
+      .rd_data(copy_item),
+      .wr_en  (park_push),
+      .wr_addr(CopyAddrWidth'({park_line, park_index})),
+      .wr_data(fill_item)
+  );
+
+  always_comb begin
+    next_item = next_verdict;
+    if (next_replay) begin
+      next_item = copy_item;
+      next_item.kind = WIN_FILL;
+      next_item.line = next_line;
+      next_item.pending = next_pending;
+      next_item.replay = 1'b1;
+    end
+  end
+
+  // a replay's lookup is issued as it leaves, so its answer meets it at the
+  // output like a live record's
+  assign replay_lookup = next_take && next_replay;
+  assign replay_opt_id = copy_item.opt_id;
+
+  // records keep their slot, and deferred items use the others
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      out_valid   <= 1'b0;
+    end else begin
+      stage_valid <= record_slot ? fill_push : next_valid || bypass;
+      out_valid   <= stage_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    live_item_q <= fill_item;
-    out_item    <= live_valid_q ? live_item_q : verdict_head;
+    stage_item <= record_slot ? fill_item : next_valid ? next_item : verdict_item;
+    out_item   <= stage_item;
   end
 
 endmodule

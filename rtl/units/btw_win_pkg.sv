@@ -5,6 +5,8 @@ package btw_win_pkg;
   localparam int IdxWidth = $clog2(WindowSize);
   localparam int OffWidth = IdxWidth + 1;
   localparam int PendCountWidth = $clog2(MaxRecords + 1);
+  localparam int PosWidth = $clog2(MaxRecords);
+  localparam int ParkIdxWidth = $clog2(ParkPerLine);
 
   // merge queues
   localparam int StampWidth = 3;
@@ -12,7 +14,7 @@ package btw_win_pkg;
   localparam int LineQueueCountWidth = $clog2(LineQueueDepth + 1);
 
   // output queues
-  localparam int VerdictQueueDepth = 4;
+  localparam int VerdictQueueDepth = 8;
   localparam int EventQueueDepth = 8;
   localparam int EventQueueCountWidth = $clog2(EventQueueDepth + 1);
   localparam int EventRoomForLost = 6;
@@ -75,16 +77,45 @@ package btw_win_pkg;
     logic [GapTimerWidth-1:0] timer_count;
   } btw_win_ses_t;
 
-  // the open frame of a line and the numbers it holds pending
+  // the open frame of a line. Its records that were accepted or parked take
+  // places in order, and pend marks the places whose numbers it holds pending.
   typedef struct packed {
     logic                                open;
     logic [SlotWidth-1:0]                slot;
     logic [PendCountWidth-1:0]           count;
+    logic [MaxRecords-1:0]               pend;
     logic [MaxRecords-1:0][OffWidth-1:0] pos;
     logic [OffWidth-1:0]                 mark_end;
     logic                                beyond;
     logic [SeqWidth-1:0]                 beyond_seq;
   } btw_win_frame_t;
+
+  // copies parked on a line, all of the session of the other line's open
+  // frame. Open copies belong to the line's own open frame, at place pos. A
+  // replayed copy stays busy until its replay has been read out. The tops are
+  // the ends of the highest open and passed copies.
+  typedef struct packed {
+    logic [ParkPerLine-1:0]               valid;
+    logic [ParkPerLine-1:0]               open;
+    logic [ParkPerLine-1:0]               busy;
+    logic [ParkPerLine-1:0][OffWidth-1:0] off;
+    logic [ParkPerLine-1:0][PosWidth-1:0] pos;
+    logic [OffWidth-1:0]                  open_top_end;
+    logic [OffWidth-1:0]                  passed_top_end;
+  } btw_win_park_t;
+
+  typedef logic [ParkPerLine-1:0] btw_win_copies_t;
+  typedef logic [ParkIdxWidth-1:0] btw_win_copy_t;
+
+  // a verdict waiting for the position pipeline, with the replays it caused
+  typedef struct packed {
+    logic                   verdict;
+    btw_win_kind_e          kind;
+    logic                   line;
+    logic [SlotWidth-1:0]   slot;
+    logic [ParkPerLine-1:0] replay;
+    logic [ParkPerLine-1:0] replay_open;
+  } btw_win_defer_t;
 
   // event before formatting, where a number found in the bitmap is given by
   // its slot and lies at or above the commit point in base
@@ -108,6 +139,7 @@ package btw_win_pkg;
   // what the merge slot decided
   typedef struct packed {
     logic                 accept;
+    logic                 park;
     logic                 duplicate;
     logic                 disabled;
     logic                 verdict;
@@ -123,6 +155,12 @@ package btw_win_pkg;
   function automatic logic [OffWidth-1:0] span(input logic [OffWidth-1:0] mark_end,
                                                input logic [OffWidth-1:0] commit_low);
     return mark_end - commit_low;
+  endfunction
+
+  function automatic logic [PendCountWidth-1:0] ones(input logic [MaxRecords-1:0] bits);
+    logic [PendCountWidth-1:0] count = '0;
+    for (int k = 0; k < MaxRecords; k++) count = count + PendCountWidth'(bits[k]);
+    return count;
   endfunction
 
 endpackage
