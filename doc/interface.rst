@@ -316,12 +316,15 @@ The host enables a session with its first expected number, which becomes E
 state (as does ``SESSION_ENABLE`` on an enabled session), and
 ``SESSION_DISABLE`` disables it. Session commands raise no gap events. A record of a disabled session is
 dropped and counted (``WIN_DISABLED``). A session command clears the session's
-bitmap and marks. Fills that were already issued keep their verdict handling in
-the positions (commit or roll back), but the window no longer tracks them.
+bitmap, marks and parked copies. Fills that were already issued, and replays
+already decided, keep their verdict handling in the positions (commit or roll
+back), but the window no longer tracks them.
 
 Each line has at most one open frame, the frame whose records have been issued
 and whose verdict has not. Its pending set is the accepted numbers of that
-frame. Each line also has up to 8 parked copies.
+frame. Each line also has up to 8 parked copies. A parked copy is a record that
+arrived while its number was pending on the other line. It keeps the record's
+fields for a replay, and its own frame is the frame in which it arrived.
 
 Classification
 ~~~~~~~~~~~~~~
@@ -369,10 +372,23 @@ positions, and their numbers become unseen again, except where the other line
 holds a parked copy. Such a copy is replayed as a new fill with a fresh option
 lookup. The replay is pending on the other line's open frame when that copy's
 own frame is still open, and committed when that frame's verdict has already
-passed (good). A parked copy whose own frame fails is discarded. Parked copies
-on line L of numbers pending on the other line stay parked after L's good
-verdict and are discarded after L's failed verdict. ``WIN_REPLAYED`` counts
-replays.
+passed (good). A parked copy whose own frame fails is discarded. A copy parked
+on line L stays parked after the good verdict of its own frame, and it still
+stays parked when a later frame of line L fails.
+
+A committed replay raises H to its number when that is higher, and E advances
+over it at once, so a failed verdict can move E. A replay that is pending on
+the other line's frame raises that line's provisional mark. The failed verdict
+reopens a hole when a number of its frame that no replay keeps lies below H as
+H stood before the verdict.
+
+A replay is a fill like an accepted record. It is looked up again, so it uses
+the option entry as it stands then, and a rejected replay raises its own
+``RECORD_REJECTED`` event with the line of the copy. ``WIN_REPLAYED`` counts
+each replay when it is issued to the positions, and ``WIN_ACCEPTED`` does not
+count replays. The replays of one failed verdict follow its rollback, one in
+each cycle in which no record holds the merge slot. A copy keeps its place
+among its line's 8 until its replay has been issued.
 
 A number is never applied twice. A number with at least one intact copy is
 applied exactly once, unless the gap timer declared it lost first, and a number

@@ -23,7 +23,15 @@ module btw_seq_win_chk
     input logic                                                                verdict_push,
     input logic                                                                verdict_full,
     input logic                                                                verdict_pop,
-    input logic            [EventQueueCountWidth-1:0]                          event_count
+    input logic            [EventQueueCountWidth-1:0]                          event_count,
+    input btw_win_park_t   [            NumLines-1:0]                          park,
+    input logic            [            NumLines-1:0][         WindowSize-1:0] park_mask,
+    input logic            [            NumLines-1:0][         WindowSize-1:0] open_mask,
+    input logic            [            NumLines-1:0][         WindowSize-1:0] pend_mask,
+    input btw_win_copy_t                                                       park_index,
+    input btw_win_copies_t                                                     replay,
+    input btw_win_copies_t                                                     replay_open,
+    input logic                                                                park_refused
 );
 
   logic reason_now;
@@ -141,18 +149,103 @@ module btw_seq_win_chk
         ses[s].holes_marked == unseen_marked);
   end
 
+  // parked copies: the masks follow the entries (they are cleared when the
+  // other line's frame opens), a line's copies are numbers
+  // pending on the other line and never on its own, and a park is refused
+  // only when all 8 entries hold parked copies
+  for (genvar x = 0; x < NumLines; x++) begin : g_park
+    localparam int Other = NumLines - 1 - x;
+
+    a_park_mask_entries :
+    assert property (frame[Other].open |-> $countones(
+        park_mask[x]
+    ) == $countones(
+        park[x].valid
+    ) && $countones(
+        open_mask[x]
+    ) == $countones(
+        park[x].valid & park[x].open
+    ) && (open_mask[x] & ~park_mask[x]) == '0);
+
+    a_parked_pending_other :
+    assert property (park[x].valid != '0 |-> frame[Other].open &&
+        (park_mask[x] & ~pend_mask[Other]) == '0);
+
+    a_parked_not_pending_own :
+    assert property (frame[x].open && frame[Other].open && frame[x].slot == frame[Other].slot |->
+        (park_mask[x] & pend_mask[x]) == '0);
+
+    a_parked_at_most :
+    assert property ($countones(
+        park[x].valid
+    ) + $countones(
+        park[x].busy
+    ) <= ParkPerLine && (park[x].valid & park[x].busy) == '0);
+  end
+
+  a_park_refused_full :
+  assert property (park_refused |-> park[op.line].valid == '1);
+
   // no number is accepted while it is pending or committed. The scoreboard
   // reads back what it wrote in the same step.
   /* verilator lint_off BLKSEQ */
   bit [SeqWidth-1:0] pending[NumLines][$];
   bit [SlotWidth-1:0] pending_slot[NumLines];
   bit committed[NumSessions][bit [SeqWidth-1:0]];
+  bit [SeqWidth-1:0] parked_seq[NumLines][ParkPerLine];
+
+  // deferred items in decision order, with the cycle of the decision
+  typedef struct {
+    bit                replay;
+    btw_win_kind_e     kind;
+    bit                line;
+    bit                pending;
+    bit [SeqWidth-1:0] seq;
+    longint            decided;
+  } deferred_t;
+  deferred_t deferred[$];
+  longint cycle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int x = 0; x < NumLines; x++) pending[x].delete();
       for (int s = 0; s < NumSessions; s++) committed[s].delete();
+      deferred.delete();
+      cycle = 0;
     end else begin
+      cycle++;
+
+      // output order: deferred items as decided, and a live fill never ahead
+      // of a verdict of its line decided before it
+      if (fill_valid && fill_item.kind == WIN_FILL && !fill_item.replay) begin
+        foreach (deferred[k]) begin
+          a_live_behind_verdict :
+          assert (deferred[k].replay || deferred[k].line != fill_item.line ||
+                  deferred[k].decided >= cycle - 2)
+          else $error("line %0d fill overtakes its line's verdict", fill_item.line);
+        end
+      end else if (fill_valid) begin
+        a_deferred_order :
+        assert (deferred.size() != 0 && deferred[0].replay == fill_item.replay &&
+                deferred[0].line == fill_item.line && (fill_item.replay ?
+            deferred[0].pending == fill_item.pending && deferred[0].seq == fill_item.seq :
+            deferred[0].kind == fill_item.kind))
+        else $error("window item out of decision order");
+        if (deferred.size() != 0) void'(deferred.pop_front());
+      end
+
+      if (result.park) parked_seq[op.line][park_index] = op.rec.seq;
+      if (result.verdict) begin
+        deferred.push_back('{1'b0, result.verdict_good ? WIN_COMMIT : WIN_ROLLBACK, op.line, 1'b0,
+                           '0, cycle});
+        for (int e = 0; e < ParkPerLine; e++) begin
+          if (replay[e]) begin
+            deferred.push_back('{1'b1, WIN_FILL, !op.line, replay_open[e], parked_seq[!op.line][e],
+                               cycle});
+          end
+        end
+      end
+
       if (result.accept) begin
         a_not_committed :
         assert (!committed[op_slot].exists(op.rec.seq))
@@ -177,6 +270,14 @@ module btw_seq_win_chk
           end
         end
         pending[op.line].delete();
+        for (int e = 0; e < ParkPerLine; e++) begin
+          if (replay[e] && replay_open[e]) begin
+            if (pending[!op.line].size() == 0) pending_slot[!op.line] = op_slot;
+            pending[!op.line].push_back(parked_seq[!op.line][e]);
+          end else if (replay[e]) begin
+            committed[op_slot][parked_seq[!op.line][e]] = 1'b1;
+          end
+        end
         // numbers below the commit point cannot come back in
         begin
           bit [SeqWidth-1:0] n;
@@ -201,26 +302,35 @@ module btw_seq_win_chk
 endmodule
 
 bind btw_seq_win btw_seq_win_chk u_seq_win_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .fill_valid  (fill.valid),
-    .fill_item   (fill.item),
-    .req_valid   (lkp.req_valid),
-    .req_opt_id  (lkp.req_opt_id),
-    .gap_inhibit (gap_inhibit),
-    .op          (op),
-    .result      (result),
-    .op_slot     (u_core.slot),
-    .any_reason  (u_core.any_reason),
-    .ses         (u_core.ses_q),
-    .rows        (u_core.rows_q),
-    .frame       (u_core.frame_q),
-    .line_count  ({u_merge.g_line[1].u_queue.count, u_merge.g_line[0].u_queue.count}),
-    .head_valid  (head_valid),
-    .head_age    (u_merge.head_age),
-    .live_valid  (result.accept),
+    .clk(clk),
+    .rst_n(rst_n),
+    .fill_valid(fill.valid),
+    .fill_item(fill.item),
+    .req_valid(lkp.req_valid),
+    .req_opt_id(lkp.req_opt_id),
+    .gap_inhibit(gap_inhibit),
+    .op(op),
+    .result(result),
+    .op_slot(u_core.slot),
+    .any_reason(u_core.any_reason),
+    .ses(u_core.ses_q),
+    .rows(u_core.rows_q),
+    .frame(u_core.frame_q),
+    .line_count({u_merge.g_line[1].u_queue.count, u_merge.g_line[0].u_queue.count}),
+    .head_valid(head_valid),
+    .head_age(u_merge.head_age),
+    .live_valid(result.accept),
     .verdict_push(u_out.defer_push),
     .verdict_full(u_out.u_defer_queue.full),
-    .verdict_pop (u_out.defer_pop),
-    .event_count (u_evq.count)
+    .verdict_pop(u_out.defer_pop),
+    .event_count(u_evq.count),
+    .park(u_core.park_q),
+    .park_mask(u_core.park_mask_q),
+    .open_mask(u_core.open_mask_q),
+    .pend_mask(u_core.pend_mask_q),
+    .park_index(park_index),
+    .replay(replay),
+    .replay_open(replay_open),
+    .park_refused(op.op == MRG_REC && result.duplicate && u_core.u_op.pending_other &&
+        !u_core.u_op.pending_own && !u_core.u_op.parked_own && !u_core.u_op.rec_below)
 );
