@@ -441,6 +441,232 @@ task automatic sc_first_cycle();
   finish("tokens in the first cycle after reset");
 endtask
 
+// line B's copy of a failing 8-record frame on line A, d cycles behind it
+task automatic sc_park_replay();
+  int   t = 10;
+  seq_t n = 40000;
+  command(0, SES_ENABLE, 1, n);
+  // line B's frame still open at line A's verdict: replays pending on line B
+  for (int d = 1; d <= 8; d++) begin
+    void'(frame(LineA, t, 1, n, 8, 1'b0));
+    void'(frame(LineB, t + d, 1, n, 8));
+    t += 60;
+    n += 8;
+  end
+  // line B's frame passed before line A's verdict: replays committed
+  for (int d = 1; d <= 8; d++) begin
+    void'(frame(LineA, t, 1, n, 8, 1'b0, 4, 24 + d));
+    void'(frame(LineB, t + d, 1, n, 8));
+    t += 80;
+    n += 8;
+  end
+  run(0);
+  finish("copies parked and replayed when the first copy fails");
+endtask
+
+task automatic sc_fail_pairs();
+  int   t = 10;
+  seq_t n = 50000;
+  command(0, SES_ENABLE, 2, n);
+  // both copies fail, line B 1 to 8 cycles behind, then a good resend
+  for (int d = 1; d <= 8; d++) begin
+    void'(frame(LineA, t, 2, n, 8, 1'b0));
+    void'(frame(LineB, t + d, 2, n, 8, 1'b0));
+    void'(frame(LineA, t + 60, 2, n, 8));
+    t += 120;
+    n += 8;
+  end
+  // only line B's copy fails, after or before line A's verdict
+  for (int d = 1; d <= 8; d++) begin
+    void'(frame(LineA, t, 2, n, 8, 1'b1, 4, d % 2 != 0 ? 2 : 30));
+    void'(frame(LineB, t + d, 2, n, 8, 1'b0));
+    t += 80;
+    n += 8;
+  end
+  // replays pending on line B, whose frame then fails as well: the numbers
+  // are open again until line A resends them
+  for (int d = 1; d <= 4; d++) begin
+    void'(frame(LineA, t, 2, n, 4, 1'b0));
+    void'(frame(LineB, t + d, 2, n, 4, 1'b0, 4, 10 + d));
+    void'(frame(LineA, t + 50, 2, n, 4));
+    t += 100;
+    n += 4;
+  end
+  run(0);
+  finish("both copies failing, or one");
+endtask
+
+task automatic sc_dup_parked();
+  int   t = 10;
+  seq_t n = 60000;
+  command(0, SES_ENABLE, 3, n);
+  for (int pass = 0; pass < 2; pass++) begin
+    bit a_fails = pass != 0;
+    for (int gap = 0; gap < 3; gap++) begin
+      // line B sends n twice while line A's copy is pending: the second is a
+      // duplicate of the parked copy
+      void'(frame(LineA, t, 3, n, 8, !a_fails, 4, 60));
+      void'(frame(LineB, t + 2, 3, n, 1, 1'b1, 4, 2));
+      void'(frame(LineB, t + 7 + gap, 3, n, 1, 1'b1, 4, 2));
+      // a failed copy on line B is discarded, so a later copy parks again
+      void'(frame(LineB, t + 14, 3, n + 1, 1, 1'b0, 4, 2));
+      void'(frame(LineB, t + 20 + gap, 3, n + 1, 2, 1'b1, 4, 2));
+      if (a_fails) void'(frame(LineA, t + 120, 3, n, 8));
+      t += 200;
+      n += 8;
+    end
+  end
+  run(0);
+  finish("line B duplicating a number pending on line A");
+endtask
+
+task automatic sc_same_cycle_fail();
+  int   t = 10;
+  seq_t n = 80000;
+  command(0, SES_ENABLE, 4, n);
+  for (int k = 0; k < 4; k++) begin
+    // line A wins the cycle, so line B's copy parks
+    void'(frame(LineA, t, 4, n, 8, k[0]));
+    void'(frame(LineB, t, 4, n, 8, k[1]));
+    if (k != 3) void'(frame(LineA, t + 60, 4, n, 8));
+    t += 120;
+    n += 8;
+  end
+  // one number on both lines in one cycle, filling the last hole
+  void'(frame(LineA, t, 4, n + 1, 1));
+  void'(frame(LineA, t + 20, 4, n, 1, 1'b0));
+  void'(frame(LineB, t + 20, 4, n, 1));
+  void'(frame(LineA, t + 40, 4, n + 2, 1));
+  run(0);
+  finish("same number on both lines in one cycle, with failures");
+endtask
+
+task automatic sc_back_to_back();
+  int   t = 10;
+  seq_t n = 90000;
+  command(0, SES_ENABLE, 5, n);
+  // failing 8-record frames back to back on both lines, partly the same numbers
+  for (int f = 0; f < 6; f++) begin
+    void'(frame(LineA, t + 40 * f, 5, n + seq_t'(16 * f), 8, 1'b0, 4, 3));
+    void'(frame(
+        LineB, t + 40 * f + 2, 5, n + seq_t'(16 * f + 4 * (f % 2 == 0 ? 0 : 1)), 8, 1'b0, 4, 3
+    ));
+  end
+  // then every number again in 1-record frames at full rate
+  t += 40 * 6;
+  for (int k = 0; k < 96; k++) begin
+    int x = k % 2;
+    void'(frame(x[0], t + 6 * (k / 2), 5, n + seq_t'(k), 1, 1'b1, 4, 3));
+  end
+  run(0);
+  finish("failing 8-record frames back to back, then 1-record frames at full rate");
+endtask
+
+task automatic sc_rollback_at_close();
+  int   t = 10;
+  seq_t n = 100000;
+  command(0, SES_ENABLE, 6, n);
+  // the hole at n is filled by line B around a failed verdict on line A of
+  // the same session, which has a copy parked on line B
+  for (int offset = -3; offset <= 3; offset++) begin
+    void'(frame(LineA, t, 6, n + 1, 1));
+    void'(frame(LineA, t + 20, 6, n + 2, 2, 1'b0, 4, 13));
+    void'(frame(LineB, t + 22, 6, n + 2, 1, 1'b1, 4, 2));
+    void'(frame(LineB, t + 35 + offset, 6, n, 1, 1'b1, 4, 2));
+    void'(frame(LineA, t + 60, 6, n + 3, 1));
+    t += 100;
+    n += 4;
+  end
+  run(0);
+  finish("rollback just before a gap closes");
+endtask
+
+task automatic sc_gap_wide();
+  int t = 10;
+  command(0, SES_ENABLE, 7, 200);
+  // a hole wider than the window in a failing frame is forgotten
+  t = frame(LineA, t, 7, 200, 2) + 10;
+  t = frame(LineA, t, 7, 900, 2, 1'b0) + 10;
+  void'(frame(LineB, t, 7, 202, 4));
+  t = frame(LineA, t, 7, 202, 4) + 10;
+  // and in a good frame makes the session stale, with no gap events after
+  t = frame(LineA, t, 7, 720, 1) + 10;
+  t = frame(LineB, t, 7, 206, 8, 1'b0) + 10;
+  t = frame(LineB, t, 7, 206, 8) + 10;
+  t = frame(LineA, t, 7, 230, 1) + 10;
+  command(t, SES_RESYNC, 7, 1000);
+  t = frame(LineA, t + 10, 7, 1001, 1) + 10;
+  void'(frame(LineB, t, 7, 1000, 1));
+  run(0);
+  finish("gap wider than the window");
+endtask
+
+task automatic sc_commands_parked();
+  int t = 10;
+  command(0, SES_ENABLE, 0, 300);
+  command(0, SES_ENABLE, 1, 400);
+  // resync while line B holds parked copies of line A's pending numbers
+  void'(frame(LineA, t, 0, 300, 4, 1'b0, 4, 40));
+  void'(frame(LineB, t + 1, 0, 300, 4));
+  command(t + 20, SES_RESYNC, 0, 300);
+  void'(frame(LineA, t + 80, 0, 300, 4));
+  t += 140;
+  // disable, and enable on the enabled session
+  void'(frame(LineA, t, 0, 304, 4, 1'b0, 4, 40));
+  void'(frame(LineB, t + 3, 0, 304, 4, 1'b1, 4, 2));
+  command(t + 24, SES_DISABLE, 0);
+  command(t + 60, SES_ENABLE, 0, 304);
+  void'(frame(LineA, t + 80, 0, 304, 4));
+  t += 140;
+  void'(frame(LineB, t, 0, 308, 4, 1'b0, 4, 40));
+  void'(frame(LineA, t + 2, 0, 308, 4));
+  command(t + 22, SES_ENABLE, 0, 308);
+  void'(frame(LineB, t + 80, 0, 308, 4));
+  t += 140;
+  // a command on another session leaves the parked copies in place
+  void'(frame(LineA, t, 0, 312, 4, 1'b0, 4, 40));
+  void'(frame(LineB, t + 2, 0, 312, 4));
+  command(t + 20, SES_RESYNC, 1, 500);
+  command(t + 21, SES_DISABLE, 2);
+  run(0);
+  finish("session commands while copies are parked");
+endtask
+
+// the last hole's record waiting in the merge behind other tokens
+task automatic sc_early_waits();
+  command(0, SES_ENABLE, 2, 3100);
+  command(0, SES_ENABLE, 3, 8100);
+  // one slot behind a failed verdict of its own session that reopens nothing
+  void'(frame(LineA, 10, 2, 3101, 1));
+  void'(frame(LineA, 30, 2, 3102, 1, 1'b0, 4, 10));
+  void'(frame(LineB, 40, 2, 3100, 1));
+  must_release[42] = 1'b1;
+  // two slots behind line A's record and verdict of another session
+  void'(frame(LineA, 60, 2, 3103, 1));
+  void'(frame(LineA, 80, 3, 8100, 1, 1'b1, 4, 0));
+  void'(frame(LineB, 80, 2, 3102, 1));
+  must_release[82] = 1'b1;
+  // line A's second queued token, behind its own record and verdict
+  void'(frame(LineA, 100, 2, 3105, 1));
+  void'(frame(LineA, 120, 3, 8101, 1, 1'b1, 4, 0));
+  void'(frame(LineA, 121, 2, 3104, 1));
+  must_release[123] = 1'b1;
+  // two slots behind line A's record, which fills the other session's last hole
+  void'(frame(LineA, 140, 3, 8103, 1));
+  void'(frame(LineA, 150, 2, 3107, 1));
+  void'(frame(LineA, 170, 3, 8102, 1, 1'b1, 4, 0));
+  void'(frame(LineB, 170, 2, 3106, 1));
+  must_release[172] = 1'b1;
+  // two slots behind line A's record of its own session and that frame's
+  // failed verdict
+  void'(frame(LineA, 190, 2, 3109, 1));
+  void'(frame(LineA, 210, 2, 3110, 1, 1'b0, 4, 0));
+  void'(frame(LineB, 210, 2, 3108, 1));
+  must_release[212] = 1'b1;
+  run(0);
+  finish("last hole's record waiting behind other tokens");
+endtask
+
 task automatic run_all();
   sc_in_order();
   sc_commands();
@@ -455,6 +681,15 @@ task automatic run_all();
     sc_timer_mark();
     sc_timer_edges();
     sc_early_release();
+    sc_early_waits();
+    sc_park_replay();
+    sc_fail_pairs();
+    sc_dup_parked();
+    sc_same_cycle_fail();
+    sc_back_to_back();
+    sc_rollback_at_close();
+    sc_gap_wide();
+    sc_commands_parked();
   end
   sc_random("random, both lines", 400, 4, 5, 4, 6, 6, 0, 1'b1);
   sc_random("random, reset in mid-traffic", 200, 3, 5, 4, 6, 6, 0, 1'b1, 700);

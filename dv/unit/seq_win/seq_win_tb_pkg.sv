@@ -31,6 +31,14 @@ package seq_win_tb_pkg;
     int            cycle;
   } timed_item_t;
 
+  // a copy waiting for the other line's verdict
+  typedef struct {
+    int     slot;
+    seq_t   seq;
+    token_t tok;
+    bit     frame_good;
+  } parked_t;
+
   // window rules of the interface specification, one merge slot at a time
   class win_model;
     // sessions
@@ -55,14 +63,16 @@ package seq_win_tb_pkg;
     seq_t                               pending        [   NumLines] [    $];
     bit                                 beyond         [   NumLines];
     seq_t                               beyond_seq     [   NumLines];
+    parked_t                            parked         [   NumLines] [    $];
 
     // merge
     token_t                             queue          [   NumLines] [    $];
     step_t                              step;
 
-    // expected outputs
+    // expected outputs; verdict items and replays share one ordered queue
     timed_item_t                        fills[int];
-    timed_item_t                        verdicts       [          $];
+    timed_item_t                        ordered        [          $];
+    int                                 replays;
     btw_event_t                         events         [          $];
     bit          [WinCounters-1:0]      counters[int];
     bit          [NumSessions-1:0][1:0] states[int];
@@ -72,6 +82,7 @@ package seq_win_tb_pkg;
     int                                 releases;
     int                                 release_worst;
     int                                 release_slow;
+    int                                 beyond_reach;
     int                                 errors;
     step_t                              previous;
     int                                 previous_slot;
@@ -89,6 +100,16 @@ package seq_win_tb_pkg;
       if (!open[x] || frame_slot[x] != s) return 1'b0;
       for (int k = 0; k < pending[x].size(); k++) if (pending[x][k] == n) return 1'b1;
       return 1'b0;
+    endfunction
+
+    function int parked_at(int x, int s, seq_t n);
+      foreach (parked[x][k]) if (parked[x][k].slot == s && parked[x][k].seq == n) return k;
+      return -1;
+    endfunction
+
+    function void raise_mark(int s, seq_t n);
+      if (!have_committed[s] || n > committed_mark[s]) committed_mark[s] = n;
+      have_committed[s] = 1'b1;
     endfunction
 
     function bit seen(int s, seq_t n);
@@ -198,7 +219,7 @@ package seq_win_tb_pkg;
     endfunction
 
     function void timer_update(int s, bit restart);
-      if (!enabled[s] || !hole_below_mark[s] || period == 0) begin
+      if (!enabled[s] || stale[s] || !hole_below_mark[s] || period == 0) begin
         timer_run[s]   = 1'b0;
         timer_count[s] = 0;
       end else if (restart || !timer_run[s]) begin
@@ -211,7 +232,7 @@ package seq_win_tb_pkg;
     endfunction
 
     // the op in the merge slot during this cycle
-    function void apply(int cycle, bit inhibit_now);
+    function void apply(int cycle, bit inhibit_now, int low_since);
       int s = 0;
       bit was_gap;
       bit now_gap;
@@ -235,8 +256,25 @@ package seq_win_tb_pkg;
           end
           if (!enabled[s]) begin
             count[CNT_WIN_DISABLED] = 1'b1;
-          end else if (n < commit_point[s] || seen(s, n)) begin
+          end else if (n < commit_point[s] || committed[s].exists(
+                  n
+              ) || lost[s].exists(
+                  n
+              ) || parked_at(
+                  0, s, n
+              ) >= 0 || parked_at(
+                  1, s, n
+              ) >= 0 || pending_on(
+                  x, s, n
+              )) begin
             count[CNT_WIN_DUPLICATE] = 1'b1;
+          end else if (pending_on(1 - x, s, n)) begin
+            if (parked[x].size() < ParkPerLine) begin
+              parked[x].push_back('{slot: s, seq: n, tok: step.tok, frame_good: 1'b0});
+              count[CNT_WIN_PARKED] = 1'b1;
+            end else begin
+              count[CNT_WIN_DUPLICATE] = 1'b1;
+            end
           end else if (n >= commit_point[s] + seq_t'(WindowSize)) begin
             if (!beyond[x]) begin
               beyond[x] = 1'b1;
@@ -260,16 +298,17 @@ package seq_win_tb_pkg;
           item.kind = good ? WIN_COMMIT : WIN_ROLLBACK;
           item.line = x[0];
           item.slot = 3'(s);
-          verdicts.push_back('{item: item, cycle: cycle});
+          ordered.push_back('{item: item, cycle: cycle});
           if (open[x] && enabled[s]) begin
+            int y = 1 - x;
             if (good) begin
               for (int k = 0; k < pending[x].size(); k++) begin
+                int p = parked_at(y, s, pending[x][k]);
                 committed[s][pending[x][k]] = 1'b1;
-                if (!have_committed[s] || pending[x][k] > committed_mark[s]) begin
-                  committed_mark[s] = pending[x][k];
-                  have_committed[s] = 1'b1;
-                end
+                raise_mark(s, pending[x][k]);
+                if (p >= 0) parked[y].delete(p);
               end
+              foreach (parked[x][k]) parked[x][k].frame_good = 1'b1;
               if (beyond[x] && !stale[s]) begin
                 stale[s] = 1'b1;
                 count[CNT_WIN_STALE] = 1'b1;
@@ -277,8 +316,33 @@ package seq_win_tb_pkg;
                 primary_valid = 1'b1;
               end
             end else begin
+              seq_t reopened[$];
               for (int k = 0; k < pending[x].size(); k++) begin
-                if (have_committed[s] && pending[x][k] < committed_mark[s]) restart = 1'b1;
+                seq_t n = pending[x][k];
+                int   p = parked_at(y, s, n);
+                if (p < 0) begin
+                  reopened.push_back(n);
+                end else begin
+                  parked_t copy = parked[y][p];
+                  btw_win_item_t replay = fill_item(copy.tok);
+                  parked[y].delete(p);
+                  replay.replay  = 1'b1;
+                  replay.pending = !copy.frame_good;
+                  if (copy.frame_good) begin
+                    committed[s][n] = 1'b1;
+                    raise_mark(s, n);
+                  end else begin
+                    pending[y].push_back(n);
+                  end
+                  ordered.push_back('{item: replay, cycle: cycle});
+                  replays++;
+                end
+              end
+              foreach (reopened[k]) begin
+                if (have_committed[s] && reopened[k] < committed_mark[s]) restart = 1'b1;
+              end
+              for (int k = parked[x].size() - 1; k >= 0; k--) begin
+                if (!parked[x][k].frame_good) parked[x].delete(k);
               end
             end
           end
@@ -306,6 +370,9 @@ package seq_win_tb_pkg;
             if (open[x] && frame_slot[x] == s) begin
               pending[x].delete();
               beyond[x] = 1'b0;
+            end
+            for (int k = parked[x].size() - 1; k >= 0; k--) begin
+              if (parked[x][k].slot == s) parked[x].delete(k);
             end
           end
           summarize(s);
@@ -338,9 +405,10 @@ package seq_win_tb_pkg;
         default: was_gap = 1'b0;
       endcase
 
-      // events
+      // events; session commands and stale sessions raise no gap events
+      if (step.kind == STEP_COMMAND || stale[s]) was_gap = 1'b0;
       if (step.kind != STEP_IDLE) begin
-        now_gap = enabled[s] && holes[s] != 0;
+        now_gap = enabled[s] && holes[s] != 0 && !stale[s] && step.kind != STEP_COMMAND;
         if (primary_valid) events.push_back(primary);
         if (now_gap && !was_gap) begin
           events.push_back(event_words(EVT_GAP_OPEN, s, lowest_unseen[s], 0));
@@ -358,18 +426,20 @@ package seq_win_tb_pkg;
       // in this cycle and must be down by the next
       if (release_fill && reason[cycle-1] && !reason[cycle]) begin
         int waited = cycle - step.tok.arrival;
-        int latency = (inhibit_now ? cycle + 1 : cycle) - step.tok.arrival;
+        int latency = (inhibit_now ? cycle + 1 : low_since) - step.tok.arrival;
         bit blocked = previous_slot == s && (previous.kind == STEP_COMMAND ||
             previous.kind == STEP_DECLARE ||
             (previous.kind == STEP_VERDICT && previous.tok.vrd != VRD_OK));
         releases++;
         if (latency > release_worst) release_worst = latency;
         if (latency > 2) release_slow++;
-        if (latency > 2 && waited == 2 && !blocked) begin
-          $display("ERROR cycle %0d: inhibit for session %0d released %0d cycles after the record",
-                   cycle, s, latency);
+        if (latency > 2 && waited <= 3) begin
+          $display(
+              "ERROR cycle %0d: inhibit for session %0d released %0d cycles after the record%s",
+              cycle, s, latency, blocked ? " (behind an op of its session)" : "");
           errors++;
         end
+        if (waited > 3) beyond_reach++;
       end
       previous = step;
       previous_slot = s;

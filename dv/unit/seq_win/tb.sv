@@ -49,29 +49,35 @@ module tb #(
   assign lkp.rsp = '0;
 
   // stimulus, by cycle after reset
-  btw_rec_tok_t rec_at          [   NumLines]         [int];
-  btw_verdict_e vrd_at          [   NumLines]         [int];
-  timed_cmd_t   commands        [          $];
-  btw_rec_tok_t record_of       [NumSessions]         [seq_t];
-  bit           must_release    [int];
-  btw_event_t   seen_events     [          $];
+  btw_rec_tok_t                  rec_at          [   NumLines]         [int];
+  btw_verdict_e                  vrd_at          [   NumLines]         [int];
+  timed_cmd_t                    commands        [          $];
+  btw_rec_tok_t                  record_of       [NumSessions]         [seq_t];
+  bit                            must_release    [int];
+  btw_event_t                    seen_events     [          $];
 
-  win_model     model;
-  int           cycle;
-  int           errors;
-  int           scenario_errors;
-  int           checks;
-  int           passed;
-  int           failed;
-  int           releases;
-  int           release_worst;
-  int           release_slow;
-  int           fills_seen;
-  string        failed_names    [          $];
-  int           strobes         [WinCounters];
-  int           kinds           [bit           [7:0]];
-  int           rollbacks;
-  int           early;
+  win_model                      model;
+  int                            cycle;
+  int                            errors;
+  int                            scenario_errors;
+  int                            checks;
+  int                            passed;
+  int                            failed;
+  int                            releases;
+  int                            release_worst;
+  int                            release_slow;
+  int                            beyond_reach;
+  int                            fills_seen;
+  string                         failed_names    [          $];
+  int                            strobes         [WinCounters];
+  int                            kinds           [bit           [7:0]];
+  int                            rollbacks;
+  int                            early;
+  int                            replays_seen;
+  int                            low_since;
+  bit                            dropped_early;
+  int                            ordered_out;
+  bit           [OptIdWidth-1:0] replay_lookups  [int];
 
   function automatic void fail(string what);
     $display("ERROR cycle %0d: %s", cycle, what);
@@ -187,6 +193,40 @@ module tb #(
     end
   endfunction
 
+  // a replay matches one of the replays at the head of the ordered queue;
+  // replays of one rollback may leave in any order
+  function automatic void check_replay(int c);
+    int found = -1;
+    replays_seen++;
+    for (int k = 0; k < model.ordered.size() && model.ordered[k].item.replay; k++) begin
+      if (model.ordered[k].item.seq == fill.item.seq && model.ordered[k].item.slot == fill.item.slot)
+        found = k;
+    end
+    if (found < 0) begin
+      fail($sformatf("unexpected replay of %0d on line %0d", fill.item.seq, fill.item.line));
+      return;
+    end
+    if (fill.item !== model.ordered[found].item)
+      fail($sformatf("replay item %p, expected %p", fill.item, model.ordered[found].item));
+    if (c < model.ordered[found].cycle + 2) fail("replay ahead of its rollback");
+    if (fill.item.reject == REJ_NONE && !replay_lookups.exists(c - OptLookupLatency)) begin
+      fail($sformatf(
+           "no lookup %0d cycles ahead of the replay of %0d", OptLookupLatency, fill.item.seq));
+    end else if (replay_lookups.exists(
+            c - OptLookupLatency
+        ) && replay_lookups[c-OptLookupLatency] !== fill.item.opt_id) begin
+      fail($sformatf(
+           "replay of %0d looked up option %0d, expected %0d",
+           fill.item.seq,
+           replay_lookups[c-OptLookupLatency],
+           fill.item.opt_id
+           ));
+    end
+    replay_lookups.delete(c - OptLookupLatency);
+    model.ordered.delete(found);
+    ordered_out = c;
+  endfunction
+
   // one cycle: compare the outputs, apply the merge slot, choose the next
   function automatic void step_model(int c);
     token_t tokens[$];
@@ -195,13 +235,26 @@ module tb #(
     bit [WinCounters-1:0] want_count;
     bit want_lookup;
 
-    // lookups, one per record in the merge slot
+    // lookups, one per record in the merge slot; a replay looks up in a cycle
+    // without one, OptLookupLatency cycles ahead of its item
     checks++;
     want_lookup = model.step.kind == STEP_RECORD;
-    if (lkp.req_valid !== want_lookup) begin
-      fail($sformatf("lookup valid %0b, expected %0b", lkp.req_valid, want_lookup));
+    if (want_lookup && lkp.req_valid !== 1'b1) begin
+      fail("no lookup for the record in the merge slot");
     end else if (want_lookup && lkp.req_opt_id !== OptIdWidth'(model.step.tok.rec.opt_id_raw)) begin
       fail("lookup option id");
+    end else if (!want_lookup && lkp.req_valid === 1'b1) begin
+      replay_lookups[c] = lkp.req_opt_id;
+    end else if (!want_lookup && lkp.req_valid !== 1'b0) begin
+      fail($sformatf("lookup valid %b", lkp.req_valid));
+    end
+    if (replay_lookups.exists(c - OptLookupLatency - 1)) begin
+      fail($sformatf(
+           "lookup of option %0d in cycle %0d without a record or a replay",
+           replay_lookups[c-OptLookupLatency-1],
+           c - OptLookupLatency - 1
+           ));
+      replay_lookups.delete(c - OptLookupLatency - 1);
     end
 
     // live fills at their fixed cycle, verdict items in order
@@ -218,26 +271,33 @@ module tb #(
       end
       fills_seen++;
       model.fills.delete(c);
-    end else if (fill.valid && fill.item.kind == WIN_FILL) begin
+    end else if (fill.valid && fill.item.kind == WIN_FILL && !fill.item.replay) begin
       fail($sformatf("unexpected fill of %0d", fill.item.seq));
+    end else if (fill.valid && fill.item.kind == WIN_FILL) begin
+      check_replay(c);
     end else if (fill.valid) begin
-      if (model.verdicts.size() == 0) begin
+      if (model.ordered.size() == 0) begin
         fail("unexpected verdict item");
       end else begin
-        timed_item_t want = model.verdicts.pop_front();
+        timed_item_t want = model.ordered.pop_front();
         if (fill.item !== want.item)
           fail($sformatf("verdict item %p, expected %p", fill.item, want.item));
         if (c < want.cycle + 2) fail("verdict item ahead of its decision");
+        ordered_out = c;
       end
     end
-    if (model.verdicts.size() != 0 && c > model.verdicts[0].cycle + 2 + VerdictWait) begin
-      fail("verdict item held too long");
-      void'(model.verdicts.pop_front());
+    if (model.ordered.size() != 0 && c > VerdictWait + (model.ordered[0].cycle + 2 > ordered_out ?
+                                                       model.ordered[0].cycle + 2 : ordered_out))
+        begin
+      fail($sformatf("%s item held too long", model.ordered[0].item.replay ? "replay" : "verdict"));
+      void'(model.ordered.pop_front());
     end
 
     // counter strobes one cycle after the decision
     checks++;
+    // replays are counted as they are sent, so only their total is compared
     want_count = model.counters.exists(c) ? model.counters[c] : '0;
+    want_count[CNT_WIN_REPLAYED] = cnt_inc[CNT_WIN_REPLAYED];
     if (cnt_inc !== want_count) fail($sformatf("counters %b, expected %b", cnt_inc, want_count));
     model.counters.delete(c);
 
@@ -268,13 +328,20 @@ module tb #(
 
     // the merge slot
     request = model.requests();
-    model.apply(c, gap_inhibit);
+    if (gap_inhibit === 1'b1) low_since = -1;
+    else if (low_since < 0) low_since = c;
+    model.apply(c, gap_inhibit, low_since);
 
     // hedge inhibit: down when nothing holds it, up while a reason outlasts
     // the op in the merge slot
     checks++;
     if (!model.reason[c-1] && gap_inhibit !== 1'b0) fail("inhibit without a reason");
-    if (model.reason[c-1] && model.reason[c] && gap_inhibit !== 1'b1) fail("inhibit dropped early");
+    // the inhibit may drop one cycle ahead of the record that clears the last
+    // reason, when that record waits in a line queue
+    if (dropped_early && !(model.step.kind == STEP_RECORD && !model.reason[c]))
+      fail("inhibit dropped early");
+    dropped_early = 1'b0;
+    if (model.reason[c-1] && model.reason[c] && gap_inhibit !== 1'b1) dropped_early = 1'b1;
     if (must_release.exists(c) && gap_inhibit !== 1'b0) fail("inhibit not released in time");
     model.reason.delete(c - 1);
 
@@ -289,6 +356,11 @@ module tb #(
   task automatic run(longint period, int cut = 0);
     int last;
     model = new(period);
+    replays_seen = 0;
+    low_since = -1;
+    dropped_early = 1'b0;
+    ordered_out = 0;
+    replay_lookups.delete();
     gap_timer = GapTimerWidth'(period);
     rst_n = 1'b0;
     drive(-100);
@@ -306,7 +378,7 @@ module tb #(
       @(negedge clk);
       cycle++;
       if (cut != 0 && cycle == cut) break;
-      if (cycle > last + 200 && model.fills.size() == 0 && model.verdicts.size() == 0 &&
+      if (cycle > last + 200 && model.fills.size() == 0 && model.ordered.size() == 0 &&
           model.events.size() == 0 && !stimulus_left(
               cycle
           ) && model.step.kind == STEP_IDLE && model.queue[0].size() == 0 &&
@@ -318,11 +390,17 @@ module tb #(
         break;
       end
     end
-    if (cut == 0 && (model.events.size() != 0 || model.verdicts.size() != 0))
+    if (cut == 0 && (model.events.size() != 0 || model.ordered.size() != 0))
       fail("outputs left over");
+    if (cut == 0 && strobes[CNT_WIN_REPLAYED] != model.replays)
+      fail($sformatf("%0d replays counted, expected %0d", strobes[CNT_WIN_REPLAYED], model.replays
+           ));
+    if (cut == 0 && replays_seen != model.replays)
+      fail($sformatf("%0d replays sent, expected %0d", replays_seen, model.replays));
     errors += model.errors;
     releases += model.releases;
     release_slow += model.release_slow;
+    beyond_reach += model.beyond_reach;
     if (model.release_worst > release_worst) release_worst = model.release_worst;
   endtask
 
@@ -332,9 +410,11 @@ module tb #(
       passed++;
       $display("PASS %s (%0d cycles, last-hole releases %0d, worst %0d)", name, cycle,
                model.releases, model.release_worst);
-      $display("  accepted %0d duplicate %0d lost %0d stale %0d disabled %0d",
-               strobes[CNT_WIN_ACCEPTED], strobes[CNT_WIN_DUPLICATE], strobes[CNT_WIN_LOST],
-               strobes[CNT_WIN_STALE], strobes[CNT_WIN_DISABLED]);
+      $display(
+          "  accepted %0d duplicate %0d parked %0d replayed %0d lost %0d stale %0d disabled %0d",
+          strobes[CNT_WIN_ACCEPTED], strobes[CNT_WIN_DUPLICATE], strobes[CNT_WIN_PARKED],
+          strobes[CNT_WIN_REPLAYED], strobes[CNT_WIN_LOST], strobes[CNT_WIN_STALE],
+          strobes[CNT_WIN_DISABLED]);
       $display("  rollbacks %0d, early releases %0d, events %p", rollbacks, early, kinds);
     end else begin
       failed++;
@@ -363,6 +443,7 @@ module tb #(
     run_all();
     $display("checks %0d, fills %0d, last-hole releases %0d (worst %0d cycles, %0d over 2)",
              checks, fills_seen, releases, release_worst, release_slow);
+    $display("last-hole records behind more than two merge slots, not checked: %0d", beyond_reach);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "failed: %p", failed_names);
     $finish;
