@@ -52,6 +52,9 @@ module btw_win_op
   logic                                              pending_own;
   logic                                              pending_other;
   logic                                              parked_own;
+  logic         [      NumLines-1:0]                 pend_bit;
+  logic         [      NumLines-1:0]                 park_bit;
+  logic                                              park_record;
   logic         [   ParkPerLine-1:0]                 park_free;
   logic                                              park_room;
 
@@ -152,11 +155,17 @@ module btw_win_op
   // a number pending on the other line is parked on this one, unless this
   // line already holds a copy. A copy parked on the other line means the
   // number is pending on this line, which makes it a duplicate anyway.
-  assign pending_own = frame[line].open && pend_mask[line][rec_idx];
-  assign pending_other = tracks[other] && pend_mask[other][rec_idx];
-  assign parked_own = tracks[other] && park_mask[line][rec_idx];
+  for (genvar x = 0; x < NumLines; x++) begin : g_bit
+    assign pend_bit[x] = pend_mask[x][rec_idx];
+    assign park_bit[x] = park_mask[x][rec_idx];
+  end
+
+  assign pending_own = frame[line].open && pend_bit[line];
+  assign pending_other = tracks[other] && pend_bit[other];
+  assign parked_own = tracks[other] && park_bit[line];
   assign park_free = ~(park[line].valid | park[line].busy);
   assign park_room = park_free != '0;
+  assign park_record = !rec_below && pending_other && !pending_own && !parked_own && park_room;
 
   always_comb begin
     park_index = '0;
@@ -328,24 +337,24 @@ module btw_win_op
         end
         if (!ses.enabled) begin
           result.disabled = 1'b1;
-        end else if (!rec_below && !rec_beyond && row[rec_idx] && pending_other && !pending_own &&
-                     !parked_own && park_room) begin
-          result.park = 1'b1;
-          frame_next[line].pos[rec_slot_in_frame[PendCountWidth-2:0]] = op.rec.seq[OffWidth-1:0];
-          frame_next[line].count = rec_slot_in_frame + 1'b1;
-          park_next[line].valid[park_index] = 1'b1;
-          park_next[line].open[park_index] = 1'b1;
-          park_next[line].off[park_index] = op.rec.seq[OffWidth-1:0];
-          park_next[line].pos[park_index] = rec_slot_in_frame[PendCountWidth-2:0];
-          if (own_open == '0 || rec_off >= span(
-                  park[line].open_top_end, ses.commit_point[OffWidth-1:0]
-              )) begin
-            park_next[line].open_top_end = rec_end;
-          end
-          park_mask_next[line][rec_idx] = 1'b1;
-          open_mask_next[line][rec_idx] = 1'b1;
         end else if (rec_below || (!rec_beyond && row[rec_idx])) begin
-          result.duplicate = 1'b1;
+          result.duplicate = !park_record;
+          result.park = park_record;
+          if (park_record) begin
+            frame_next[line].pos[rec_slot_in_frame[PendCountWidth-2:0]] = op.rec.seq[OffWidth-1:0];
+            frame_next[line].count = rec_slot_in_frame + 1'b1;
+            park_next[line].valid[park_index] = 1'b1;
+            park_next[line].open[park_index] = 1'b1;
+            park_next[line].off[park_index] = op.rec.seq[OffWidth-1:0];
+            park_next[line].pos[park_index] = rec_slot_in_frame[PendCountWidth-2:0];
+            if (own_open == '0 || rec_off >= span(
+                    park[line].open_top_end, ses.commit_point[OffWidth-1:0]
+                )) begin
+              park_next[line].open_top_end = rec_end;
+            end
+            park_mask_next[line][rec_idx] = 1'b1;
+            open_mask_next[line][rec_idx] = 1'b1;
+          end
         end else if (rec_beyond) begin
           if (!frame_next[line].beyond) begin
             frame_next[line].beyond = 1'b1;

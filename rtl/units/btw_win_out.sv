@@ -48,6 +48,14 @@ module btw_win_out
   btw_win_item_t   next_item;
   btw_win_item_t   copy_item;
   logic            bypass;
+  logic            direct;
+  btw_win_copy_t   first_copy;
+  btw_win_copies_t queued_replay;
+  logic            load;
+  logic            load_replay;
+  logic            load_line;
+  btw_win_copy_t   load_copy;
+  logic            load_pending;
 
   logic            stage_valid;
   btw_win_item_t   stage_item;
@@ -55,7 +63,19 @@ module btw_win_out
   // Queued behind earlier items, a verdict goes in whole. Straight to the
   // output, only its replays are queued.
   assign bypass = verdict_push && defer_empty && !next_valid;
-  assign defer_push = verdict_push && (!bypass || replay != '0);
+
+  // the first replay of a verdict that goes straight out is read at once,
+  // so that it can follow in the next cycle
+  always_comb begin
+    first_copy = '0;
+    for (int e = ParkPerLine - 1; e >= 0; e--) begin
+      if (replay[e]) first_copy = ParkIdxWidth'(e);
+    end
+  end
+
+  assign direct = bypass && replay != '0;
+  assign queued_replay = direct ? replay & ~(ParkPerLine'(1) << first_copy) : replay;
+  assign defer_push = verdict_push && (!bypass || queued_replay != '0);
 
   always_comb begin
     defer_in = '0;
@@ -63,7 +83,7 @@ module btw_win_out
     defer_in.kind = verdict_item.kind;
     defer_in.line = verdict_item.line;
     defer_in.slot = verdict_item.slot;
-    defer_in.replay = replay;
+    defer_in.replay = queued_replay;
     defer_in.replay_open = replay_open;
   end
 
@@ -102,9 +122,15 @@ module btw_win_out
       (head_verdict_left ? head_replays_left == '0 :
                            (head_replays_left & ~(ParkPerLine'(1) << head_copy)) == '0);
 
+  assign load = next_load || direct;
+  assign load_replay = direct || !head_verdict_left;
+  assign load_line = direct ? !verdict_item.line : head_replay_line;
+  assign load_copy = direct ? first_copy : head_copy;
+  assign load_pending = direct ? replay_open[first_copy] : defer_head.replay_open[head_copy];
+
   always_comb begin
     replay_free = '0;
-    if (next_load && !head_verdict_left) replay_free[head_replay_line][head_copy] = 1'b1;
+    if (load && load_replay) replay_free[load_line][load_copy] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -122,9 +148,9 @@ module btw_win_out
       end else if (next_load) begin
         head_replays_sent[head_copy] <= 1'b1;
       end
-      if (next_load) begin
+      if (load) begin
         next_valid  <= 1'b1;
-        next_replay <= !head_verdict_left;
+        next_replay <= load_replay;
       end else if (next_take) begin
         next_valid <= 1'b0;
       end
@@ -139,10 +165,10 @@ module btw_win_out
   end
 
   always_ff @(posedge clk) begin
-    if (next_load) begin
+    if (load) begin
       next_verdict <= head_verdict;
-      next_line    <= head_replay_line;
-      next_pending <= defer_head.replay_open[head_copy];
+      next_line    <= load_line;
+      next_pending <= load_pending;
     end
   end
 
@@ -152,8 +178,8 @@ module btw_win_out
       .Width($bits(btw_win_item_t))
   ) u_copies (
       .clk    (clk),
-      .rd_en  (next_load && !head_verdict_left),
-      .rd_addr({head_replay_line, head_copy}),
+      .rd_en  (load && load_replay),
+      .rd_addr({load_line, load_copy}),
       .rd_data(copy_item),
       .wr_en  (park_push),
       .wr_addr(CopyAddrWidth'({park_line, park_index})),
