@@ -114,7 +114,8 @@ package btw_pkg;
     logic [SeqWidth-1:0]  first_seq;
   } btw_ses_cmd_t;
 
-  // window output to the position pipeline, in decision order
+  // window output to the position pipeline, in decision order. A verdict can
+  // travel with a fill, and is then applied before that fill.
   typedef enum logic [1:0] {
     WIN_FILL     = 2'd0,
     WIN_COMMIT   = 2'd1,
@@ -135,6 +136,9 @@ package btw_pkg;
     logic [15:0]            opt_id_low;
     logic [7:0]             side_raw;
     logic [23:0]            qty_low;
+    logic                   verdict_valid;
+    logic                   verdict_good;
+    logic                   verdict_line;
   } btw_win_item_t;
 
   // option table entry; the underlying index has its own code word

@@ -141,8 +141,9 @@ module btw_pos_mac_chk
 
   for (genvar i = 0; i < UndoEntries; i++) begin : g_entry
     assert property (@(posedge clk) disable iff (!rst_n) $fell(pending[i]) |-> $past(
-        fill_valid && fill_item.kind inside {WIN_COMMIT, WIN_ROLLBACK}
-        && fill_item.line == $unsigned(1'(i / UndoPerLine))
+        fill_valid && (fill_item.kind inside {WIN_COMMIT, WIN_ROLLBACK}
+        && fill_item.line == $unsigned(1'(i / UndoPerLine)) || fill_item.verdict_valid
+        && fill_item.verdict_line == $unsigned(1'(i / UndoPerLine)))
     ))
     else $error("btw_pos_mac_chk: entry %0d left pending without its line's verdict", i);
 

@@ -52,13 +52,18 @@ module btw_pos_mac
   // verilator lint_on UNUSEDSIGNAL
   logic fill_item;
   logic verdict_item;
+  logic verdict_good;
+  logic verdict_line;
   btw_reject_e reject;
   logic fill_op;
   logic fill_rejected;
 
   assign item = fill.item;
   assign fill_item = fill.valid && item.kind == WIN_FILL;
-  assign verdict_item = fill.valid && item.kind inside {WIN_COMMIT, WIN_ROLLBACK};
+  assign verdict_item = fill.valid && (item.kind inside {WIN_COMMIT, WIN_ROLLBACK} ||
+      item.verdict_valid);
+  assign verdict_good = item.verdict_valid ? item.verdict_good : item.kind == WIN_COMMIT;
+  assign verdict_line = item.verdict_valid ? item.verdict_line : item.line;
 
   // the index code decides before the valid bit it protects
   always_comb begin
@@ -150,8 +155,8 @@ module btw_pos_mac
       .alloc_ok     (alloc_ok),
       .alloc_idx    (alloc_idx),
       .verdict_valid(verdict_item),
-      .verdict_good (item.kind == WIN_COMMIT),
-      .verdict_line (item.line),
+      .verdict_good (verdict_good),
+      .verdict_line (verdict_line),
       .undo_valid   (undo_valid),
       .undo_idx     (undo_idx),
       .undo_und     (undo_und),
