@@ -390,6 +390,13 @@ count replays. The replays of one failed verdict follow its rollback, one in
 each cycle in which no record holds the merge slot. A copy keeps its place
 among its line's 8 until its replay has been issued.
 
+Verdicts and replays reach the positions in the order in which they were
+decided. A verdict never waits for a free cycle: in a cycle in which a record
+holds the merge slot, the verdict travels with that record's fill (or alone
+when the record is not accepted), and the positions apply it before the fill.
+Only replays wait, so a live fill can pass replays, and a verdict of the other
+line queued behind them, but never a verdict of its own line.
+
 A number is never applied twice. A number with at least one intact copy is
 applied exactly once, unless the gap timer declared it lost first, and a number
 with no intact copy is not applied once its frames have been verdicted.

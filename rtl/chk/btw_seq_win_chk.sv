@@ -215,8 +215,17 @@ module btw_seq_win_chk
     end else begin
       cycle++;
 
-      // output order: deferred items as decided, and a live fill never ahead
-      // of a verdict of its line decided before it
+      // output order: deferred items as decided, a verdict that travels with
+      // a fill counting first, and a live fill never ahead of a verdict of its
+      // line decided before it
+      if (fill_valid && fill_item.verdict_valid) begin
+        a_carried_order :
+        assert (deferred.size() != 0 && !deferred[0].replay &&
+                deferred[0].line == fill_item.verdict_line &&
+                (deferred[0].kind == WIN_COMMIT) == fill_item.verdict_good)
+        else $error("window verdict out of decision order");
+        if (deferred.size() != 0) void'(deferred.pop_front());
+      end
       if (fill_valid && fill_item.kind == WIN_FILL && !fill_item.replay) begin
         foreach (deferred[k]) begin
           a_live_behind_verdict :

@@ -48,6 +48,8 @@ module btw_win_out
   btw_win_item_t   next_item;
   btw_win_item_t   copy_item;
   logic            bypass;
+  logic            ride;
+  btw_win_item_t   fill_with_verdict;
   logic            direct;
   btw_win_copy_t   first_copy;
   btw_win_copies_t queued_replay;
@@ -116,7 +118,10 @@ module btw_win_out
   end
 
   // the head's verdict first, then its replays one at a time
-  assign next_take = next_valid && !record_slot;
+  // a verdict in a record's cycle travels with that record's fill, so only
+  // replays wait for a cycle without a record
+  assign next_take = next_valid && (!record_slot || !next_replay);
+  assign ride = record_slot && next_valid && !next_replay;
   assign next_load = (!next_valid || next_take) && !defer_empty;
   assign defer_pop = next_load &&
       (head_verdict_left ? head_replays_left == '0 :
@@ -202,20 +207,27 @@ module btw_win_out
   assign replay_lookup = next_take && next_replay;
   assign replay_opt_id = copy_item.opt_id;
 
+  always_comb begin
+    fill_with_verdict = fill_item;
+    fill_with_verdict.verdict_valid = ride;
+    fill_with_verdict.verdict_good = ride && next_verdict.kind == WIN_COMMIT;
+    fill_with_verdict.verdict_line = ride && next_verdict.line;
+  end
+
   // records keep their slot, and deferred items use the others
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
       out_valid   <= 1'b0;
     end else begin
-      stage_valid <= record_slot ? fill_push : next_valid || bypass;
+      stage_valid <= record_slot ? fill_push || ride : next_valid || bypass;
       out_valid   <= stage_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_item <= record_slot ? fill_item : next_valid ? next_item : verdict_item;
-    out_item   <= stage_item;
+    stage_item <= record_slot && fill_push ? fill_with_verdict : next_valid ? next_item : verdict_item;
+    out_item <= stage_item;
   end
 
 endmodule
