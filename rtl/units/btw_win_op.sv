@@ -68,9 +68,7 @@ module btw_win_op
   logic         [      OffWidth-1:0]                 other_mark_off;
   logic                                              raise_committed;
   logic                                              raise_other_mark;
-  logic         [      OffWidth-1:0]                 fail_committed_off;
   logic         [      OffWidth-1:0]                 fail_committed_end;
-  logic         [      OffWidth-1:0]                 fail_other_mark_off;
   logic         [      OffWidth-1:0]                 fail_other_mark_end;
   logic         [PendCountWidth-1:0]                 copies_count;
   logic         [PendCountWidth-1:0]                 copies_below;
@@ -85,6 +83,8 @@ module btw_win_op
   logic         [PendCountWidth-1:0]                 other_between;
   logic         [      OffWidth-1:0]                 top_after_fail_off;
   logic         [      OffWidth-1:0]                 top_after_fail_end;
+  logic         [      OffWidth-1:0]                 fail_holes_base;
+  logic         [      OffWidth-1:0]                 fail_committed_base;
 
   // declaration and commit point advance
   logic                                              lost_valid;
@@ -205,16 +205,42 @@ module btw_win_op
   assign other_mark_off = tracks[other] ? frame_mark_off[other] : '0;
 
   assign raise_committed = copies_passed_off > committed_off;
-  assign fail_committed_off = raise_committed ? copies_passed_off : committed_off;
   assign fail_committed_end = raise_committed ? park[other].passed_top_end : ses.committed_end;
   assign raise_other_mark = copies_open_off > other_mark_off;
-  assign fail_other_mark_off = raise_other_mark ? copies_open_off : other_mark_off;
   assign fail_other_mark_end = raise_other_mark ? park[other].open_top_end : frame[other].mark_end;
 
-  assign top_after_fail_off = fail_other_mark_off > fail_committed_off ?
-      fail_other_mark_off : fail_committed_off;
-  assign top_after_fail_end = fail_other_mark_off > fail_committed_off ?
-      fail_other_mark_end : fail_committed_end;
+  // the highest of the four marks, compared in pairs so that one compare
+  // stands before the select
+  always_comb begin
+    logic [3:0][OffWidth-1:0] offs;
+    logic [3:0][OffWidth-1:0] ends;
+    logic [3:0]               wins;
+    offs = {copies_open_off, other_mark_off, copies_passed_off, committed_off};
+    ends = {
+      park[other].open_top_end, frame[other].mark_end, park[other].passed_top_end, ses.committed_end
+    };
+    for (int i = 0; i < 4; i++) begin
+      wins[i] = 1'b1;
+      for (int j = 0; j < 4; j++) begin
+        if (j < i && offs[j] >= offs[i]) wins[i] = 1'b0;
+        if (j > i && offs[j] > offs[i]) wins[i] = 1'b0;
+      end
+    end
+    top_after_fail_off = '0;
+    top_after_fail_end = '0;
+    for (int i = 0; i < 4; i++) begin
+      if (wins[i]) begin
+        top_after_fail_off = top_after_fail_off | offs[i];
+        top_after_fail_end = top_after_fail_end | ends[i];
+      end
+    end
+  end
+
+  // the sums of a failed verdict, without the raised marks, which are added last
+  assign fail_holes_base = ses.holes - top_off + OffWidth'(own_pend_count) -
+      OffWidth'(copies_count);
+  assign fail_committed_base = ses.holes_committed + OffWidth'(own_below) -
+      OffWidth'(copies_below) - committed_off;
 
   // copies below the committed mark, and copies and pending numbers of the
   // other line between that mark and the raised one
@@ -431,11 +457,10 @@ module btw_win_op
           if (advancing) ses_next.commit_point = advanced_point;
           ses_next.committed_end = fail_committed_end;
           ses_next.top_end = top_after_fail_end;
-          ses_next.holes = ses.holes - top_off + top_after_fail_off +
-              OffWidth'(own_pend_count) - OffWidth'(copies_count);
-          ses_next.holes_committed = ses.holes_committed + OffWidth'(own_below) -
-              OffWidth'(copies_below) + (fail_committed_off - committed_off) -
-              (raise_committed ? OffWidth'(copies_between) : '0);
+          ses_next.holes = fail_holes_base + top_after_fail_off;
+          ses_next.holes_committed = raise_committed ?
+              fail_committed_base + copies_passed_off - OffWidth'(copies_between) :
+              fail_committed_base + committed_off;
           timer_restart = own_below != copies_below;
 
           // replays of open copies are pending on the other line's frame
