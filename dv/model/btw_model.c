@@ -681,6 +681,8 @@ static void verdict_token(int line, int handle, int good) {
   int slot = f->slot;
   session_t *s = &m.ses[slot];
   int reopened = 0;
+  int had_mark = s->has_mark;
+  uint64_t mark_before = s->mark;
 
   for (int i = 0; i < DEP_RING; i++)
     if (m.dep[i].verdict < 0 && m.dep[i].line == line && m.dep[i].handle == handle && m.dep[i].merge > 0)
@@ -721,7 +723,8 @@ static void verdict_token(int line, int handle, int good) {
       *map_at(s, seq) = SLOT_UNSEEN;
       int p = parked_index(other, slot, seq);
       if (p < 0) {
-        if (s->has_mark && seq < s->mark) reopened = 1;
+        /* a reopened hole lies below the committed mark as it stood before the verdict */
+        if (had_mark && seq < mark_before) reopened = 1;
         continue;
       }
       parked_t copy = m.park[other][p];
