@@ -1,3 +1,4 @@
+-f rtl/macros/btw_macros.f
 rtl/btw_pkg.sv
 rtl/if/btw_rec_if.sv
 rtl/if/btw_ses_if.sv
@@ -5,6 +6,7 @@ rtl/if/btw_lkp_if.sv
 rtl/if/btw_win_if.sv
 rtl/if/btw_evt_if.sv
 rtl/common/btw_fifo.sv
+rtl/common/btw_ram_1r1w.sv
 rtl/units/btw_win_pkg.sv
 rtl/units/btw_win_ffs.sv
 rtl/units/btw_win_range.sv

@@ -667,6 +667,19 @@ task automatic sc_early_waits();
   finish("last hole's record waiting behind other tokens");
 endtask
 
+// the last hole's record around a loss declaration of its session: the
+// declared hole lies below the committed mark, the filled one above it
+task automatic sc_declare_ahead();
+  for (int offset = 2; offset <= 10; offset++) begin
+    command(0, SES_ENABLE, 1, 100);
+    void'(frame(LineA, 10, 1, 101, 1));
+    void'(frame(LineA, 20, 1, 103, 1));
+    void'(frame(LineB, 309 + offset, 1, 102, 8));
+    run(300);
+    finish($sformatf("last hole's record %0d cycles around a loss declaration", offset));
+  end
+endtask
+
 task automatic run_all();
   sc_in_order();
   sc_commands();
@@ -682,6 +695,7 @@ task automatic run_all();
     sc_timer_edges();
     sc_early_release();
     sc_early_waits();
+    sc_declare_ahead();
     sc_park_replay();
     sc_fail_pairs();
     sc_dup_parked();

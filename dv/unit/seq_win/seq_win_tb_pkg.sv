@@ -317,6 +317,8 @@ package seq_win_tb_pkg;
               end
             end else begin
               seq_t reopened[$];
+              bit   had_mark = have_committed[s];
+              seq_t mark = committed_mark[s];
               for (int k = 0; k < pending[x].size(); k++) begin
                 seq_t n = pending[x][k];
                 int   p = parked_at(y, s, n);
@@ -338,8 +340,9 @@ package seq_win_tb_pkg;
                   replays++;
                 end
               end
+              // a reopened hole lies below the committed mark as it stood before
               foreach (reopened[k]) begin
-                if (have_committed[s] && reopened[k] < committed_mark[s]) restart = 1'b1;
+                if (had_mark && reopened[k] < mark) restart = 1'b1;
               end
               for (int k = parked[x].size() - 1; k >= 0; k--) begin
                 if (!parked[x][k].frame_good) parked[x].delete(k);
