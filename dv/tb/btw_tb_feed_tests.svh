@@ -118,6 +118,7 @@ class btw_tb_feed_tests extends btw_tb_tests;
         int unsigned replayed_before;
         int unsigned parked;
         int unsigned replayed;
+        int unsigned want;
         string outcome = b_passes ? "passes" : "fails";
         btw_tb_frame good_a = records_frame(
             0, seq, 8, delay % 2 ? 7 : 9, delay % 3 == 0, 3 * delay
@@ -134,14 +135,20 @@ class btw_tb_feed_tests extends btw_tb_tests;
         env.wait_quiet();
         env.check_state();
 
+        // line A's verdict reaches the merge 3 cycles after its last record and 7 after the
+        // one before, so line B's copies of those two park only while less than 3 and 7
+        // cycles behind; later they find line A's frame closed and are accepted
         counter_read(BTW_CNT_WIN_PARKED, parked);
         counter_read(BTW_CNT_WIN_REPLAYED, replayed);
-        env.check(parked - parked_before == 8 && replayed - replayed_before == 8, $sformatf(
-                  "line B %0d cycles behind, %0s: %0d parked and %0d replayed, expected 8 and 8",
+        want = 8 - (delay > 2) - (delay > 6);
+        env.check(parked - parked_before == want && replayed - replayed_before == want, $sformatf(
+                  "line B %0d cycles behind, %0s: %0d parked and %0d replayed, expected %0d and %0d",
                   delay,
                   outcome,
                   parked - parked_before,
-                  replayed - replayed_before
+                  replayed - replayed_before,
+                  want,
+                  want
                   ));
         seq += 8;
       end
