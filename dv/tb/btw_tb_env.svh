@@ -9,6 +9,12 @@ typedef struct {
   bit     order;
 } btw_tb_fill_t;
 
+// a record after which the model's gap inhibit dropped
+typedef struct {
+  longint beat_cycle;
+  longint merge_cycle;
+} btw_tb_close_t;
+
 class btw_tb_env;
   virtual btw_tb_ctl_if ctl;
   virtual btw_tb_mem_if mem;
@@ -43,6 +49,7 @@ class btw_tb_env;
   longint               last_record_beat  [2];
   longint               inhibit_seen           = -1;
   int                   messages_for[int];
+  btw_tb_close_t        gap_closes        [$];
 
   function new(virtual btw_tb_ctl_if ctl, virtual btw_tb_axis_if rxa, virtual btw_tb_axis_if rxb,
                virtual btw_tb_axis_if tx, virtual btw_tb_axil_if axil, longint unsigned seed,
@@ -290,10 +297,17 @@ class btw_tb_env;
 
   function void merge_token(btw_tb_token_t token);
     int info;
+    bit record;
+    bit gap_before;
     if (token.generation != generation) return;
-    if (token.token < btw_model_rx_tokens(token.handle) - 1)
-      last_record_beat[token.line] = token.beat_cycle;
+    record = token.token < btw_model_rx_tokens(token.handle) - 1;
+    if (record) last_record_beat[token.line] = token.beat_cycle;
+    btw_model_tick(token.cycle);
+    gap_before = btw_model_gap_inhibit() != 0;
     info = btw_model_merge(token.handle, token.token, token.cycle);
+    if (record && gap_before && btw_model_gap_inhibit() == 0)
+      gap_closes.push_back('{beat_cycle: token.beat_cycle, merge_cycle: token.cycle});
+    if (gap_closes.size() > 256) void'(gap_closes.pop_front());
     if (info >= 0) begin
       btw_tb_fill_t f;
       f.beat_cycle = token.beat_cycle;

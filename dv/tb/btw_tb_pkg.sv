@@ -206,6 +206,7 @@ package btw_tb_pkg;
   `include "btw_tb_tests.svh"
   `include "btw_tb_feed_tests.svh"
   `include "btw_tb_rule_tests.svh"
+  `include "btw_tb_window_tests.svh"
   `include "btw_tb_mem_tests.svh"
 
 endpackage

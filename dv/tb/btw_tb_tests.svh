@@ -400,46 +400,6 @@ class btw_tb_tests;
     return bad;
   endfunction
 
-  task test_random_ab(int datagrams = 400, int burst = 10);
-    int und_list[$];
-    int opt_list[$];
-    longint unsigned seq = 1 + env.rng.below(1 << 30);
-    setup(1);
-    random_tables(16, 48, und_list, opt_list);
-    env.session_enable(0, seq);
-    env.arm();
-    env.tcp.ready_percent = 50;
-    for (int sent = 0; sent < datagrams; sent += burst) begin
-      btw_tb_frame line_frames[2][$];
-      for (int d = 0; d < burst; d++) begin
-        int count = env.rng.range(1, 8);
-        longint unsigned draw = env.rng.next64();
-        int intact = env.rng.below(100) < 70 ? 2 : env.rng.range(0, 1);
-        for (int line = 0; line < 2; line++) begin
-          btw_tb_frame f = random_datagram(line, seq, count, opt_list, draw);
-          f.idle_before = env.rng.chance(60) ? 0 : env.rng.range(1, 40);
-          if (intact == 2 || intact == line) line_frames[line].push_back(f);
-          else if (env.rng.chance(50)) line_frames[line].push_back(failed_copy(f));
-          if (env.rng.chance(5)) line_frames[line].push_back(f.copy());
-        end
-        seq += count;
-      end
-      for (int line = 0; line < 2; line++) begin
-        for (int i = 0; i + 1 < line_frames[line].size(); i++)
-        if (env.rng.chance(10)) begin
-          btw_tb_frame swap = line_frames[line][i];
-          line_frames[line][i]   = line_frames[line][i+1];
-          line_frames[line][i+1] = swap;
-        end
-        foreach (line_frames[line][i]) env.send(line, line_frames[line][i]);
-      end
-      env.wait_quiet();
-      if ((sent / burst) % 8 == 7 || sent + burst >= datagrams) env.check_state();
-      else env.drain_events();
-    end
-    env.check(env.commits > 0, $sformatf("two-line traffic committed %0d hedges", env.commits));
-  endtask
-
   // a hole on line A repaired by line B releases the held hedge within 6 cycles
   task test_gap();
     int unsigned value;
@@ -550,7 +510,6 @@ class btw_tb_tests;
       "random_a": test_random_a();
       "reset": test_reset();
       "rx_faults": test_rx_faults();
-      "random_ab": test_random_ab();
       "gap": test_gap();
       "kill": test_kill();
       "evq": test_evq();
