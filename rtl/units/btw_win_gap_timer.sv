@@ -8,10 +8,11 @@ module btw_win_gap_timer
     output btw_win_ses_t                     ses_next
 );
 
-  // runs while an unseen number lies below the committed mark
+  // runs while an unseen number lies below the committed mark, and never in
+  // a stale session
   always_comb begin
     ses_next = ses;
-    if (!ses.enabled || ses.holes_committed == '0 || period == '0) begin
+    if (!ses.enabled || ses.stale || ses.holes_committed == '0 || period == '0) begin
       ses_next.timer_run = 1'b0;
       ses_next.timer_count = '0;
       ses_next.holes_marked = '0;

@@ -68,6 +68,7 @@ module btw_win_op
   // events
   logic                                              was_gap;
   logic                                              now_gap;
+  logic                                              gap_quiet;
   btw_win_evt_t                                      primary_event;
   logic                                              primary_valid;
 
@@ -308,25 +309,27 @@ module btw_win_op
       MRG_NONE: ;
     endcase
 
-    // gap events, after a loss or stale event of the same op
+    // gap events, after a loss or stale event of the same op, and none for
+    // a session command or a stale session
     was_gap = ses.enabled && ses.holes != '0;
     now_gap = ses_next.enabled && ses_next.holes != '0;
+    gap_quiet = op.op == MRG_SES || ses.stale || ses_next.stale;
     primary_event.slot = slot;
     result.events[0] = primary_event;
     result.events[1] = '0;
     result.events[1].slot = slot;
     result.event_valid = {1'b0, primary_valid};
-    if (now_gap && !was_gap) begin
+    if (!gap_quiet && now_gap && !was_gap) begin
       result.events[1].kind = EVT_GAP_OPEN;
       result.events[1].base = ses.commit_point;
       result.events[1].in_bitmap = 1'b1;
       result.events[1].found = unseen_found;
       result.events[1].index = unseen_index;
       result.event_valid[1] = 1'b1;
-    end else if (was_gap && !now_gap) begin
+    end else if (!gap_quiet && was_gap && !now_gap) begin
       // a declaration moves the commit point to the first slot not committed
       result.events[1].kind = EVT_GAP_CLOSE;
-      result.events[1].base = op.op == MRG_SES ? ses_next.commit_point : ses.commit_point;
+      result.events[1].base = ses.commit_point;
       result.events[1].in_bitmap = op.op == MRG_LOST;
       result.events[1].found = free_found;
       result.events[1].index = free_index;
