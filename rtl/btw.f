@@ -40,6 +40,7 @@ rtl/units/btw_seq_win.sv
 rtl/units/btw_tx_build.sv
 rtl/units/btw_tx_layout.sv
 rtl/units/btw_win_core.sv
+rtl/units/btw_win_early.sv
 rtl/units/btw_win_evq.sv
 rtl/units/btw_win_ffs.sv
 rtl/units/btw_win_gap_timer.sv

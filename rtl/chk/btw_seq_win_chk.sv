@@ -61,11 +61,6 @@ module btw_seq_win_chk
   a_one_outcome :
   assert property ($onehot0({result.accept, result.duplicate, result.disabled, result.verdict}));
 
-  // the inhibit never drops while a hole remains, except for the record
-  // in the merge slot that fills the last one
-  a_inhibit_exact :
-  assert property (!gap_inhibit && reason_now |-> result.accept && !any_reason);
-
   a_inhibit_released :
   assert property (!reason_now && !$past(any_reason) |-> !gap_inhibit);
 

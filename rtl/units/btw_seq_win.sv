@@ -25,8 +25,7 @@ module btw_seq_win
   logic            [   NumLines-1:0]                head_valid;
   btw_win_tok_t    [   NumLines-1:0]                head;
   btw_win_offset_t [   NumLines-1:0]                head_offset;
-  logic                                             take_token;
-  logic                                             take_line;
+  btw_win_held_t   [   NumLines-1:0]                held;
   logic            [NumSessions-1:0]                lost_request;
   logic                                             lost_allowed;
   logic            [  SlotWidth-1:0]                lost_slot;
@@ -68,8 +67,7 @@ module btw_seq_win
       .head_valid  (head_valid),
       .head        (head),
       .head_offset (head_offset),
-      .take_token  (take_token),
-      .take_line   (take_line),
+      .held        (held),
       .op          (op)
   );
 
@@ -81,8 +79,7 @@ module btw_seq_win
       .head_valid   (head_valid),
       .head         (head),
       .head_offset  (head_offset),
-      .take_token   (take_token),
-      .take_line    (take_line),
+      .held         (held),
       .lost_slot    (lost_slot),
       .slot_next    (slot_next),
       .frame_open   (frame_open),

@@ -9,8 +9,7 @@ module btw_win_core
     input  logic            [     NumLines-1:0]                head_valid,
     input  btw_win_tok_t    [     NumLines-1:0]                head,
     output btw_win_offset_t [     NumLines-1:0]                head_offset,
-    input  logic                                               take_token,
-    input  logic                                               take_line,
+    input  btw_win_held_t   [     NumLines-1:0]                held,
     input  logic            [    SlotWidth-1:0]                lost_slot,
     input  logic            [    SlotWidth-1:0]                slot_next,
     output logic            [     NumLines-1:0]                frame_open,
@@ -31,7 +30,6 @@ module btw_win_core
   logic           [   NumLines-1:0][WindowSize-1:0] pend_mask_d;
 
   logic           [NumSessions-1:0][  SeqWidth-1:0] commit_point;
-  logic           [   NumLines-1:0]                 unseen;
   logic                                             restart;
 
   logic           [  SlotWidth-1:0]                 slot;
@@ -54,7 +52,6 @@ module btw_win_core
   logic           [NumSessions-1:0]                 reason;
   logic                                             beyond_open;
   logic                                             any_reason;
-  logic           [   NumLines-1:0]                 early_line;
   logic                                             early;
 
   // token checks before the merge
@@ -66,6 +63,7 @@ module btw_win_core
 
   assign restart = op.op == MRG_SES && op.ses_kind != SES_DISABLE;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar line = 0; line < NumLines; line++) begin : g_check
     btw_win_head_check u_check (
         .record      (head_valid[line] && !head[line].is_vrd),
@@ -77,9 +75,10 @@ module btw_win_core
         .restart_slot(op.rec.slot),
         .restart_seq (op.rec.seq),
         .offset      (head_offset[line]),
-        .unseen      (unseen[line])
+        .unseen      ()
     );
   end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // the merge slot's session and the advance its predecessor made
   assign slot = op.rec.slot;
@@ -141,43 +140,25 @@ module btw_win_core
   assign ses_sel_d   = ses_d[slot_next];
   assign row_sel_d   = row_write && slot == slot_next ? row_next : rows_q[slot_next];
 
-  // the inhibit follows the state after this op, and is released one op
-  // early when the next token fills the last hole and nothing else holds it
+  // the inhibit follows the state after this op, and is released early
+  // when a record held in a line queue fills the last hole
   assign beyond_open = frame_d[LineA].beyond || frame_d[LineB].beyond;
   assign any_reason  = |reason || beyond_open;
 
-  // each line's head is checked as if it took the merge slot next, and the
-  // merge's choice picks the answer last
-  for (genvar line = 0; line < NumLines; line++) begin : g_early
-    logic [  SlotWidth-1:0] next_slot;
-    logic                   op_blocks;
-    logic                   same_number;
-    logic [   OffWidth-1:0] next_top;
-    logic [NumSessions-1:0] others;
-
-    assign next_slot = head[line].rec.slot;
-    assign op_blocks = slot == next_slot && (op.op == MRG_SES || op.op == MRG_LOST ||
-        (op.op == MRG_VRD && op.vrd != VRD_OK));
-    assign same_number = result.accept && slot == next_slot &&
-        op.rec.seq[IdxWidth-1:0] == head[line].rec.seq[IdxWidth-1:0];
-
-    // a record accepted now may raise the mark the head is held against
-    assign next_top = span(
-        result.accept && slot == next_slot ? ses_op_next.top_end : ses_q[next_slot].top_end,
-        ses_q[next_slot].commit_point[OffWidth-1:0]
-    );
-
-    always_comb begin
-      others = reason;
-      others[next_slot] = 1'b0;
-    end
-
-    assign early_line[line] = unseen[line] && head_offset[line].off < next_top && !op_blocks &&
-        !same_number && ses_d[next_slot].enabled && !ses_d[next_slot].stale &&
-        ses_d[next_slot].holes == OffWidth'(1) && others == '0;
-  end
-
-  assign early = take_token && early_line[take_line] && !beyond_open;
+  btw_win_early u_early (
+      .op         (op),
+      .op_accept  (result.accept),
+      .ses_q      (ses_q),
+      .ses_d      (ses_d),
+      .reason     (reason),
+      .rows       (rows_q),
+      .frame_q    (frame_q),
+      .frame_d    (frame_d),
+      .pend_mask_q(pend_mask_q),
+      .pend_mask_d(pend_mask_d),
+      .held       (held),
+      .early      (early)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -2,17 +2,18 @@ module btw_win_line_queue
   import btw_pkg::*;
   import btw_win_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          rec_valid,
-    input  btw_rec_tok_t                  rec,
-    input  logic                          vrd_valid,
-    input  btw_verdict_e                  vrd,
-    input  logic         [StampWidth-1:0] stamp,
-    input  logic                          pop,
-    output logic                          head_valid,
-    output btw_win_tok_t                  head,
-    output logic         [StampWidth-1:0] head_stamp
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           rec_valid,
+    input  btw_rec_tok_t                   rec,
+    input  logic                           vrd_valid,
+    input  btw_verdict_e                   vrd,
+    input  logic          [StampWidth-1:0] stamp,
+    input  logic                           pop,
+    output logic                           head_valid,
+    output btw_win_tok_t                   head,
+    output logic          [StampWidth-1:0] head_stamp,
+    output btw_win_held_t                  held
 );
 
   localparam int PtrWidth = $clog2(LineQueueDepth);
@@ -58,6 +59,15 @@ module btw_win_line_queue
   assign head_valid = count != '0 || first_valid;
   assign head = count != '0 ? slots[head_ptr].tok : first_arrival.tok;
   assign head_stamp = count != '0 ? slots[head_ptr].stamp : stamp;
+
+  // the first two tokens held from earlier cycles
+  always_comb begin
+    held.count = count;
+    for (int k = 0; k < 2; k++) begin
+      held.tok[k] = slots[head_ptr+PtrWidth'(k)].tok;
+      held.age[k] = stamp - slots[head_ptr+PtrWidth'(k)].stamp;
+    end
+  end
 
   // an arrival taken straight into the merge slot is not queued
   assign bypass = count == '0 && pop;

@@ -19,8 +19,7 @@ module btw_win_merge
     output logic            [   NumLines-1:0]                head_valid,
     output btw_win_tok_t    [   NumLines-1:0]                head,
     input  btw_win_offset_t [   NumLines-1:0]                head_offset,
-    output logic                                             take_token,
-    output logic                                             take_line,
+    output btw_win_held_t   [   NumLines-1:0]                held,
     output logic            [  SlotWidth-1:0]                slot_next,
     output btw_win_op_t                                      op
 );
@@ -29,6 +28,8 @@ module btw_win_merge
   logic        [  NumLines-1:0][StampWidth-1:0] head_stamp;
   logic        [  NumLines-1:0][StampWidth-1:0] head_age;
   logic        [  NumLines-1:0]                 pop;
+  logic                                         take_token;
+  logic                                         take_line;
   logic                                         take_lost;
   btw_win_op_t                                  op_next;
 
@@ -45,7 +46,8 @@ module btw_win_merge
         .pop       (pop[line]),
         .head_valid(head_valid[line]),
         .head      (head[line]),
-        .head_stamp(head_stamp[line])
+        .head_stamp(head_stamp[line]),
+        .held      (held[line])
     );
 
     assign head_age[line] = stamp - head_stamp[line];

@@ -41,6 +41,13 @@ package btw_win_pkg;
     btw_verdict_e vrd;
   } btw_win_tok_t;
 
+  // the first two tokens a line queue holds from earlier cycles
+  typedef struct packed {
+    logic [LineQueueCountWidth-1:0] count;
+    btw_win_tok_t [1:0]             tok;
+    logic [1:0][StampWidth-1:0]     age;
+  } btw_win_held_t;
+
   // a number against its session's commit point, taken before the merge
   typedef struct packed {
     logic                below;

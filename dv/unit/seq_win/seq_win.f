@@ -14,10 +14,12 @@ rtl/units/btw_win_head_check.sv
 rtl/units/btw_win_op.sv
 rtl/units/btw_win_gap_timer.sv
 rtl/units/btw_win_core.sv
+rtl/units/btw_win_early.sv
 rtl/units/btw_win_out.sv
 rtl/units/btw_win_evq.sv
 rtl/units/btw_seq_win.sv
 rtl/chk/btw_seq_win_chk.sv
+rtl/chk/btw_win_early_chk.sv
 +incdir+dv/unit/seq_win
 dv/unit/seq_win/seq_win_tb_pkg.sv
 dv/unit/seq_win/tb.sv
