@@ -34,15 +34,17 @@ named here is in ``dv/unit`` (unit tests), in the top-level testbench under
        positions, so they are never undone.
      - high
      - Replays and verdict actions share one ordered queue to the positions.
-     - ``make model`` (``fault_replay_committed``); top-level ``both_fail``,
-       a known issue until parking and replay are built
+     - ``make model`` (``fault_replay_committed``); ``unit-seq_win``
+       (replays pending on line B whose frame then fails); top-level
+       ``both_fail`` and ``fail_long``
    * - 3
      - Line A loses E to E + 511, then delivers E + 512 to E + 519, and the
        session goes stale although the plan claimed to cover a gap of 512.
      - medium
      - The covered span is E to E + 511. A record at E + 512 or above is
        beyond the window.
-     - ``unit-seq_win`` (spans of 512 and 513)
+     - ``unit-seq_win`` (spans of 512 and 513); top-level ``random_ab``
+       (outages on line A up to a span of 512, then exactly 512 and 513)
    * - 4
      - An arm queued behind table writes re-arms after a later kill.
      - high
@@ -54,8 +56,8 @@ named here is in ``dv/unit`` (unit tests), in the top-level testbench under
        copies park and both replay when A fails.
      - high
      - A number parked on either line is a duplicate.
-     - ``make model`` (``fault_park_twice``); top-level ``dup_b``, a known
-       issue until parking and replay are built
+     - ``make model`` (``fault_park_twice``); ``unit-seq_win`` (line B
+       duplicating a number pending on line A); top-level ``dup_b``
    * - 6
      - Informational events fill the queue, and a record rejected for an
        option double-bit error loses its event.
@@ -70,7 +72,10 @@ named here is in ``dv/unit`` (unit tests), in the top-level testbench under
      - The figure is measured from the MAC beat. Each line's token is checked
        against the session's lowest unseen number and hole count before the
        merge, and the clear is exact.
-     - ``unit-seq_win`` (early clear, measured in cycles)
+     - ``unit-seq_win`` (inhibit low 2 cycles after the last hole's record
+       reaches the window, behind up to two merge slots and around loss
+       declarations); top-level ``resume``, ``rollback_gap`` and ``random_ab``
+       (6 cycles from the MAC beat to the held order's first beat)
    * - 8
      - The lot stages left out the cap quotient and the units product, which
        in series give 22 to 23 cycles.
@@ -108,6 +113,7 @@ named here is in ``dv/unit`` (unit tests), in the top-level testbench under
      - A pool of 16 entries per line, and entries of a failed frame are
        released within 64 cycles.
      - ``unit-pos_mac`` (pool occupancy assertion); top-level ``backtoback``
+       and ``fail_long``, with the bound pool checker
    * - 13
      - Lot 100, band 50, round to nearest: sell 100 leaves −50, which hedges
        back with buy 100, forever.

@@ -269,6 +269,19 @@ module tb #(
              model.fills[c].item
              ));
       end
+      // a line's verdict items reach the positions ahead of the fills of its
+      // later records
+      foreach (model.ordered[k]) begin
+        if (!model.ordered[k].item.replay && model.ordered[k].item.line == model.fills[c].item.line &&
+            model.ordered[k].cycle < model.fills[c].cycle - 2) begin
+          fail($sformatf(
+               "fill of %0d on line %0d overtakes its line's verdict decided before it",
+               model.fills[c].item.seq,
+               model.fills[c].item.line
+               ));
+          break;
+        end
+      end
       fills_seen++;
       model.fills.delete(c);
     end else if (fill.valid && fill.item.kind == WIN_FILL && !fill.item.replay) begin
