@@ -12,15 +12,20 @@ class btw_tb_window_tests extends btw_tb_rule_tests;
   // design's, so a record merged that soon after the model's declaration may
   // have reached the design ahead of it, and not as the last hole's record
   localparam int DeclareSlack = 4;
+  // an order starts only once the previous message's commit or abort op has
+  // been applied, which the design does within this many cycles of its last beat
+  localparam int EgressSettle = 8;
 
   bit             watching;
   longint         order_since[int];
   longint         starts           [$];
-  int             seen_messages;
+  bit             in_message;
   btw_tb_resume_t waiting          [$];
   int             resume_max            = -1;
   int             resume_count;
   int             closes_seen;
+  int             seen_commits;
+  int             seen_aborts;
   longint         declared_at           = -1;
   int             unsure;
 
@@ -35,16 +40,29 @@ class btw_tb_window_tests extends btw_tb_rule_tests;
     return 1'b0;
   endfunction
 
-  // the egress is idle from the closing record's beat on: the last message
-  // ended before it, and none that started by then is still open
+  // the egress is idle around the closing record's beat: the last message
+  // ended long enough before it for its commit or abort op to be applied,
+  // and none that started by then is still open
   function bit egress_idle(longint beat_cycle);
-    if (env.tcp.last_end >= beat_cycle) return 1'b0;
+    if (env.tcp.last_end >= beat_cycle - EgressSettle) return 1'b0;
     if (env.tcp.open != null && env.tcp.open.first_cycle <= beat_cycle) return 1'b0;
     return 1'b1;
   endfunction
 
   function void watch_cycle();
     longint now = env.ctl.cycle;
+
+    // a message end makes the design decide its underlying afresh, and after
+    // an abort it waits for that decision, so a held order counts from there
+    while (seen_commits < env.committed.size()) begin
+      if (order_since.exists(env.committed[seen_commits].und))
+        order_since[env.committed[seen_commits].und] = now;
+      seen_commits++;
+    end
+    if (seen_aborts != env.aborts) begin
+      foreach (order_since[und]) order_since[und] = now;
+      seen_aborts = env.aborts;
+    end
 
     // orders that the model holds, and since when
     foreach (env.used[und]) begin
@@ -57,9 +75,10 @@ class btw_tb_window_tests extends btw_tb_rule_tests;
         order_since.delete(und);
       end
     end
-    while (seen_messages < env.messages_started) begin
-      starts.push_back(env.last_first_cycle);
-      seen_messages++;
+    // first beats of messages and of lone abort beats alike
+    if (env.tcp.vif.tvalid === 1'b1) begin
+      if (!in_message) starts.push_back(now);
+      in_message = !(env.tcp.vif.tready === 1'b1 && env.tcp.vif.tlast === 1'b1);
     end
 
     while (env.gap_closes.size() != 0) begin
@@ -108,7 +127,9 @@ class btw_tb_window_tests extends btw_tb_rule_tests;
   task watch_resume();
     watching = 1'b1;
     env.gap_closes.delete();
-    seen_messages = env.messages_started;
+    in_message   = env.tcp.vif.tvalid === 1'b1;
+    seen_commits = env.committed.size();
+    seen_aborts  = env.aborts;
     fork
       while (watching) begin
         @(negedge env.ctl.clk);
