@@ -1,7 +1,8 @@
 // a held order's first beat after the record that closes a gap
 typedef struct {
   longint beat_cycle;
-  int     messages;
+  int     head;
+  bit     head_valid;
 } btw_tb_resume_t;
 
 class btw_tb_window_tests extends btw_tb_rule_tests;
@@ -28,6 +29,14 @@ class btw_tb_window_tests extends btw_tb_rule_tests;
   int             seen_aborts;
   longint         declared_at           = -1;
   int             unsure;
+  // underlyings in the order they were first queued, with withdrawn places
+  int             places           [$];
+  bit             withdrawn[int];
+  btw_tb_msg      current;
+  btw_tb_msg      started[longint];
+  int             excluded_head;
+  int             excluded_abort;
+  int             resume_all_max        = -1;
 
   function new(btw_tb_env env, string cases);
     super.new(env, cases);
@@ -64,16 +73,35 @@ class btw_tb_window_tests extends btw_tb_rule_tests;
       seen_aborts = env.aborts;
     end
 
-    // orders that the model holds, and since when
+    // orders that the model holds, and since when; a new order takes the
+    // tail of the queue and a withdrawn one keeps its place
     foreach (env.used[und]) begin
       int sell;
       int lots;
       longint qty;
       if (btw_model_armed() && btw_model_decide_now(und, sell, lots, qty)) begin
-        if (!order_since.exists(und)) order_since[und] = now;
+        if (!order_since.exists(und)) begin
+          order_since[und] = now;
+          queue_order(und);
+        end
       end else if (order_since.exists(und)) begin
         order_since.delete(und);
+        if (withdrawn.exists(und)) withdrawn[und] = 1'b1;
       end
+    end
+
+    // a message leaves the queue with the withdrawn places ahead of it, and
+    // its underlying queues again if the model still has an order for it
+    if (env.tcp.open != null) started[env.tcp.open.first_cycle] = env.tcp.open;
+    if (env.tcp.open != current) begin
+      if (current != null) begin
+        int und = message_und(current);
+        if (und >= 0) begin
+          dequeue(und);
+          if (order_since.exists(und)) queue_order(und);
+        end
+      end
+      current = env.tcp.open;
     end
     // first beats of messages and of lone abort beats alike
     if (env.tcp.vif.tvalid === 1'b1) begin
@@ -91,7 +119,8 @@ class btw_tb_window_tests extends btw_tb_rule_tests;
       end
       if (btw_model_inhibit() || !btw_model_armed()) continue;
       if (!egress_idle(close.beat_cycle) || !order_held(close.beat_cycle)) continue;
-      waiting.push_back('{beat_cycle: close.beat_cycle, messages: 0});
+      waiting.push_back('{beat_cycle: close.beat_cycle, head: places.size() != 0 ? places[0] : -1,
+                        head_valid: places.size() != 0 && !withdrawn[places[0]]});
     end
 
     while (waiting.size() != 0) begin
@@ -108,8 +137,28 @@ class btw_tb_window_tests extends btw_tb_rule_tests;
                   "no order started after the record of cycle %0d closed the gap with an order held",
                   waiting[0].beat_cycle
                   ));
+      end else if (!started.exists(first) && now <= first + 2) begin
+        // the message monitor opens a message at the next clock edge
+        break;
+      end else if (started.exists(
+              first
+          ) && started[first].data.size() == 0 && now <= waiting[0].beat_cycle + 200) begin
+        break;
       end else begin
         int resume = int'(first - waiting[0].beat_cycle);
+        int und = started.exists(first) ? message_und(started[first]) : -1;
+        if (resume > resume_all_max) resume_all_max = resume;
+        // the figure holds for the order at the head of the queue
+        if (!started.exists(first)) begin
+          excluded_abort++;
+          void'(waiting.pop_front());
+          continue;
+        end
+        if (!waiting[0].head_valid || und != waiting[0].head) begin
+          excluded_head++;
+          void'(waiting.pop_front());
+          continue;
+        end
         resume_count++;
         if (resume > resume_max) resume_max = resume;
         env.check(resume <= ResumeLimit, $sformatf(
@@ -122,12 +171,42 @@ class btw_tb_window_tests extends btw_tb_rule_tests;
       void'(waiting.pop_front());
     end
     while (starts.size() > 64) void'(starts.pop_front());
+    foreach (started[cycle]) if (cycle < now - 1000) started.delete(cycle);
+  endfunction
+
+  function void queue_order(int und);
+    if (!withdrawn.exists(und)) places.push_back(und);
+    withdrawn[und] = 1'b0;
+  endfunction
+
+  function void dequeue(int und);
+    int at = -1;
+    foreach (places[i]) if (places[i] == und && at < 0) at = i;
+    if (at < 0) return;
+    for (int i = at; i >= 0; i--) begin
+      if (i == at || withdrawn[places[i]]) begin
+        withdrawn.delete(places[i]);
+        places.delete(i);
+      end
+    end
+  endfunction
+
+  // the underlying named by a message's instrument field, or -1
+  function int message_und(btw_tb_msg msg);
+    bit known;
+    int unsigned instrument;
+    instrument =
+        btw_tb_uint_t'(env.field_value(msg, env.reg_value(BTW_FIELD_INSTRUMENT), 4, known));
+    return known ? btw_model_und_of_instrument(int'(instrument)) : -1;
   endfunction
 
   task watch_resume();
     watching = 1'b1;
     env.gap_closes.delete();
-    in_message   = env.tcp.vif.tvalid === 1'b1;
+    in_message = env.tcp.vif.tvalid === 1'b1;
+    current    = env.tcp.open;
+    places.delete();
+    withdrawn.delete();
     seen_commits = env.committed.size();
     seen_aborts  = env.aborts;
     fork
@@ -144,8 +223,11 @@ class btw_tb_window_tests extends btw_tb_rule_tests;
     @(negedge env.ctl.clk);
     watch_cycle();
     $display(
-        "resume max %0d cycles (%0d gap closes, %0d measured with an order held, %0d within %0d cycles of a declaration not measured)",
-        resume_max, closes_seen, resume_count, unsure, DeclareSlack);
+        "resume max %0d cycles over %0d gap closes with the held order at the head of the queue",
+        resume_max, resume_count);
+    $display(
+        "  %0d gap closes; not measured: %0d within %0d cycles of a declaration, %0d first start not the queue's head, %0d first start an abort beat; %0d cycles at most over every close resolved",
+        closes_seen, unsure, DeclareSlack, excluded_head, excluded_abort, resume_all_max);
     env.check(resume_count >= at_least, $sformatf(
               "%0d gap closes measured with an order held and the egress idle, expected at least %0d",
               resume_count,
