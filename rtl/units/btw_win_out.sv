@@ -48,6 +48,16 @@ module btw_win_out
   btw_win_item_t   next_item;
   btw_win_item_t   copy_item;
   logic            bypass;
+  logic            ride;
+  btw_win_item_t   fill_with_verdict;
+  logic            direct;
+  btw_win_copy_t   first_copy;
+  btw_win_copies_t queued_replay;
+  logic            load;
+  logic            load_replay;
+  logic            load_line;
+  btw_win_copy_t   load_copy;
+  logic            load_pending;
 
   logic            stage_valid;
   btw_win_item_t   stage_item;
@@ -55,7 +65,19 @@ module btw_win_out
   // Queued behind earlier items, a verdict goes in whole. Straight to the
   // output, only its replays are queued.
   assign bypass = verdict_push && defer_empty && !next_valid;
-  assign defer_push = verdict_push && (!bypass || replay != '0);
+
+  // the first replay of a verdict that goes straight out is read at once,
+  // so that it can follow in the next cycle
+  always_comb begin
+    first_copy = '0;
+    for (int e = ParkPerLine - 1; e >= 0; e--) begin
+      if (replay[e]) first_copy = ParkIdxWidth'(e);
+    end
+  end
+
+  assign direct = bypass && replay != '0;
+  assign queued_replay = direct ? replay & ~(ParkPerLine'(1) << first_copy) : replay;
+  assign defer_push = verdict_push && (!bypass || queued_replay != '0);
 
   always_comb begin
     defer_in = '0;
@@ -63,7 +85,7 @@ module btw_win_out
     defer_in.kind = verdict_item.kind;
     defer_in.line = verdict_item.line;
     defer_in.slot = verdict_item.slot;
-    defer_in.replay = replay;
+    defer_in.replay = queued_replay;
     defer_in.replay_open = replay_open;
   end
 
@@ -96,15 +118,24 @@ module btw_win_out
   end
 
   // the head's verdict first, then its replays one at a time
-  assign next_take = next_valid && !record_slot;
+  // a verdict in a record's cycle travels with that record's fill, so only
+  // replays wait for a cycle without a record
+  assign next_take = next_valid && (!record_slot || !next_replay);
+  assign ride = record_slot && next_valid && !next_replay;
   assign next_load = (!next_valid || next_take) && !defer_empty;
   assign defer_pop = next_load &&
       (head_verdict_left ? head_replays_left == '0 :
                            (head_replays_left & ~(ParkPerLine'(1) << head_copy)) == '0);
 
+  assign load = next_load || direct;
+  assign load_replay = direct || !head_verdict_left;
+  assign load_line = direct ? !verdict_item.line : head_replay_line;
+  assign load_copy = direct ? first_copy : head_copy;
+  assign load_pending = direct ? replay_open[first_copy] : defer_head.replay_open[head_copy];
+
   always_comb begin
     replay_free = '0;
-    if (next_load && !head_verdict_left) replay_free[head_replay_line][head_copy] = 1'b1;
+    if (load && load_replay) replay_free[load_line][load_copy] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -122,9 +153,9 @@ module btw_win_out
       end else if (next_load) begin
         head_replays_sent[head_copy] <= 1'b1;
       end
-      if (next_load) begin
+      if (load) begin
         next_valid  <= 1'b1;
-        next_replay <= !head_verdict_left;
+        next_replay <= load_replay;
       end else if (next_take) begin
         next_valid <= 1'b0;
       end
@@ -139,10 +170,10 @@ module btw_win_out
   end
 
   always_ff @(posedge clk) begin
-    if (next_load) begin
+    if (load) begin
       next_verdict <= head_verdict;
-      next_line    <= head_replay_line;
-      next_pending <= defer_head.replay_open[head_copy];
+      next_line    <= load_line;
+      next_pending <= load_pending;
     end
   end
 
@@ -152,8 +183,8 @@ module btw_win_out
       .Width($bits(btw_win_item_t))
   ) u_copies (
       .clk    (clk),
-      .rd_en  (next_load && !head_verdict_left),
-      .rd_addr({head_replay_line, head_copy}),
+      .rd_en  (load && load_replay),
+      .rd_addr({load_line, load_copy}),
       .rd_data(copy_item),
       .wr_en  (park_push),
       .wr_addr(CopyAddrWidth'({park_line, park_index})),
@@ -176,20 +207,27 @@ module btw_win_out
   assign replay_lookup = next_take && next_replay;
   assign replay_opt_id = copy_item.opt_id;
 
+  always_comb begin
+    fill_with_verdict = fill_item;
+    fill_with_verdict.verdict_valid = ride;
+    fill_with_verdict.verdict_good = ride && next_verdict.kind == WIN_COMMIT;
+    fill_with_verdict.verdict_line = ride && next_verdict.line;
+  end
+
   // records keep their slot, and deferred items use the others
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
       out_valid   <= 1'b0;
     end else begin
-      stage_valid <= record_slot ? fill_push : next_valid || bypass;
+      stage_valid <= record_slot ? fill_push || ride : next_valid || bypass;
       out_valid   <= stage_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_item <= record_slot ? fill_item : next_valid ? next_item : verdict_item;
-    out_item   <= stage_item;
+    stage_item <= record_slot && fill_push ? fill_with_verdict : next_valid ? next_item : verdict_item;
+    out_item <= stage_item;
   end
 
 endmodule
