@@ -168,13 +168,15 @@ module btw_win_core
       .op         (op),
       .op_accept  (result.accept),
       .ses_q      (ses_q),
-      .ses_d      (ses_d),
-      .reason     (reason),
+      .ses_op     (ses_op_next),
       .rows       (rows_q),
       .frame_q    (frame_q),
       .frame_d    (frame_d),
       .pend_mask_q(pend_mask_q),
       .pend_mask_d(pend_mask_d),
+      .park_mask_q(park_mask_q),
+      .park_mask_d(park_mask_d),
+      .park_d     (park_d),
       .held       (held),
       .early      (early)
   );

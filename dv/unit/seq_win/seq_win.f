@@ -5,6 +5,7 @@ rtl/if/btw_lkp_if.sv
 rtl/if/btw_win_if.sv
 rtl/if/btw_evt_if.sv
 rtl/common/btw_fifo.sv
+rtl/common/btw_ram_1r1w.sv
 rtl/units/btw_win_pkg.sv
 rtl/units/btw_win_ffs.sv
 rtl/units/btw_win_range.sv
