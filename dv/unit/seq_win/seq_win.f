@@ -1,3 +1,4 @@
+-f rtl/macros/btw_macros.f
 rtl/btw_pkg.sv
 rtl/if/btw_rec_if.sv
 rtl/if/btw_ses_if.sv
