@@ -390,12 +390,10 @@ count replays. The replays of one failed verdict follow its rollback, one in
 each cycle in which no record holds the merge slot. A copy keeps its place
 among its line's 8 until its replay has been issued.
 
-Verdicts and replays reach the positions in the order in which they were
-decided. A verdict never waits for a free cycle: in a cycle in which a record
-holds the merge slot, the verdict travels with that record's fill (or alone
-when the record is not accepted), and the positions apply it before the fill.
-Only replays wait, so a live fill can pass replays, and a verdict of the other
-line queued behind them, but never a verdict of its own line.
+A verdict never waits for a free cycle. In a cycle in which a record holds
+the merge slot, the verdict travels with that record's fill, or goes alone
+when the record is not accepted. Only replays wait for cycles without a
+record. The resulting order at the positions is given under Op order.
 
 A number is never applied twice. A number with at least one intact copy is
 applied exactly once, unless the gap timer declared it lost first, and a number
@@ -556,11 +554,17 @@ Op order
 When several ops want the same cycle, the order is: fill (live or replayed),
 commit or abort, start, undo, host op. The window sends
 replays only in cycles without a live fill, so fills have a fixed latency and
-are never delayed. The window's fills, replays and verdict actions reach the
+are never delayed. The window's replays and verdict actions reach the
 positions in the order in which the window decided them. A failed frame's
 rollback goes ahead of the replays that its failure causes, so a replayed fill
 is never applied before the failed copy is marked failed, and a frame's own
-verdict never overtakes a replay that is pending on it. Between a rollback and
+verdict never overtakes a replay that is pending on it. A line's verdict
+reaches the positions before the first fill of that line's next frame, because
+the undo log releases or fails every pending entry of the line on a verdict. A
+verdict can travel with a fill, and is then applied before that fill. A live
+fill may pass replays that wait for a free cycle, and a verdict of the other
+line queued behind them, since each line has its own undo entries. Between a
+rollback and
 its undo ops, a position can hold both the failed copy and its replay. No
 message can commit on that state, because the failed entry is in the
 dependency set of every message that was started while it was pending or
