@@ -69,9 +69,11 @@ named here is in ``dv/unit`` (unit tests), in the top-level testbench under
      - The 4-cycle resume was measured from the window's input, so it took 6
        to 8 cycles from the MAC beat.
      - high
-     - The figure is measured from the MAC beat. Each line's token is checked
-       against the session's lowest unseen number and hole count before the
-       merge, and the clear is exact.
+     - The figure is measured from the MAC beat. The two tokens that the
+       merge takes after the op in its slot are checked while they wait in
+       the line queues, against the state after that op and, for the second,
+       after the first. The release is exact, and a bound checker asserts
+       both the exactness and the figure.
      - ``unit-seq_win`` (inhibit low 2 cycles after the last hole's record
        reaches the window, behind up to two merge slots and around loss
        declarations); top-level ``resume`` and ``rollback_gap`` (6 cycles
