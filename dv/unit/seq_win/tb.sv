@@ -49,35 +49,36 @@ module tb #(
   assign lkp.rsp = '0;
 
   // stimulus, by cycle after reset
-  btw_rec_tok_t                  rec_at          [   NumLines]         [int];
-  btw_verdict_e                  vrd_at          [   NumLines]         [int];
-  timed_cmd_t                    commands        [          $];
-  btw_rec_tok_t                  record_of       [NumSessions]         [seq_t];
-  bit                            must_release    [int];
-  btw_event_t                    seen_events     [          $];
+  btw_rec_tok_t                   rec_at          [   NumLines]         [int];
+  btw_verdict_e                   vrd_at          [   NumLines]         [int];
+  timed_cmd_t                     commands        [          $];
+  btw_rec_tok_t                   record_of       [NumSessions]         [seq_t];
+  bit                             must_release    [int];
+  btw_event_t                     seen_events     [          $];
 
-  win_model                      model;
-  int                            cycle;
-  int                            errors;
-  int                            scenario_errors;
-  int                            checks;
-  int                            passed;
-  int                            failed;
-  int                            releases;
-  int                            release_worst;
-  int                            release_slow;
-  int                            beyond_reach;
-  int                            fills_seen;
-  string                         failed_names    [          $];
-  int                            strobes         [WinCounters];
-  int                            kinds           [bit           [7:0]];
-  int                            rollbacks;
-  int                            early;
-  int                            replays_seen;
-  int                            low_since;
-  bit                            dropped_early;
-  int                            ordered_out;
-  bit           [OptIdWidth-1:0] replay_lookups  [int];
+  win_model                       model;
+  int                             cycle;
+  int                             errors;
+  int                             scenario_errors;
+  int                             checks;
+  int                             passed;
+  int                             failed;
+  int                             releases;
+  int                             release_worst;
+  int                             release_slow;
+  int                             beyond_reach;
+  int                             fills_seen;
+  string                          failed_names    [          $];
+  int                             strobes         [WinCounters];
+  int                             kinds           [bit           [7:0]];
+  int                             rollbacks;
+  int                             early;
+  int                             replays_seen;
+  int                             low_since;
+  bit                             dropped_early;
+  int                             ordered_out;
+  bit            [OptIdWidth-1:0] replay_lookups  [int];
+  btw_win_item_t                  got;
 
   function automatic void fail(string what);
     $display("ERROR cycle %0d: %s", cycle, what);
@@ -193,33 +194,56 @@ module tb #(
     end
   endfunction
 
+  // the verdict at the head of the ordered queue, alone or with a fill
+  function automatic void take_verdict(int c, btw_win_kind_e kind, logic line);
+    timed_item_t want;
+    if (model.ordered.size() == 0 || model.ordered[0].item.replay) begin
+      fail($sformatf(
+           "unexpected verdict of line %0d (kind %0d)%s",
+           line,
+           kind,
+           model.ordered.size() != 0 ? " ahead of a replay decided before it" : ""
+           ));
+      return;
+    end
+    want = model.ordered.pop_front();
+    if (want.item.kind != kind || want.item.line != line)
+      fail($sformatf(
+           "verdict of line %0d kind %0d, expected line %0d kind %0d",
+           line,
+           kind,
+           want.item.line,
+           want.item.kind
+           ));
+    if (c < want.cycle + 2) fail("verdict item ahead of its decision");
+    ordered_out = c;
+  endfunction
+
   // a replay matches one of the replays at the head of the ordered queue;
   // replays of one rollback may leave in any order
   function automatic void check_replay(int c);
     int found = -1;
     replays_seen++;
     for (int k = 0; k < model.ordered.size() && model.ordered[k].item.replay; k++) begin
-      if (model.ordered[k].item.seq == fill.item.seq && model.ordered[k].item.slot == fill.item.slot)
-        found = k;
+      if (model.ordered[k].item.seq == got.seq && model.ordered[k].item.slot == got.slot) found = k;
     end
     if (found < 0) begin
-      fail($sformatf("unexpected replay of %0d on line %0d", fill.item.seq, fill.item.line));
+      fail($sformatf("unexpected replay of %0d on line %0d", got.seq, got.line));
       return;
     end
-    if (fill.item !== model.ordered[found].item)
-      fail($sformatf("replay item %p, expected %p", fill.item, model.ordered[found].item));
+    if (got !== model.ordered[found].item)
+      fail($sformatf("replay item %p, expected %p", got, model.ordered[found].item));
     if (c < model.ordered[found].cycle + 2) fail("replay ahead of its rollback");
-    if (fill.item.reject == REJ_NONE && !replay_lookups.exists(c - OptLookupLatency)) begin
-      fail($sformatf(
-           "no lookup %0d cycles ahead of the replay of %0d", OptLookupLatency, fill.item.seq));
+    if (got.reject == REJ_NONE && !replay_lookups.exists(c - OptLookupLatency)) begin
+      fail($sformatf("no lookup %0d cycles ahead of the replay of %0d", OptLookupLatency, got.seq));
     end else if (replay_lookups.exists(
             c - OptLookupLatency
-        ) && replay_lookups[c-OptLookupLatency] !== fill.item.opt_id) begin
+        ) && replay_lookups[c-OptLookupLatency] !== got.opt_id) begin
       fail($sformatf(
            "replay of %0d looked up option %0d, expected %0d",
-           fill.item.seq,
+           got.seq,
            replay_lookups[c-OptLookupLatency],
-           fill.item.opt_id
+           got.opt_id
            ));
     end
     replay_lookups.delete(c - OptLookupLatency);
@@ -257,15 +281,23 @@ module tb #(
       replay_lookups.delete(c - OptLookupLatency - 1);
     end
 
-    // live fills at their fixed cycle, verdict items in order
+    // live fills at their fixed cycle, verdict items in order; a verdict may
+    // travel with a fill and is then applied ahead of it
     checks++;
+    got = fill.item;
+    if (fill.valid === 1'b1 && got.kind == WIN_FILL && got.verdict_valid) begin
+      take_verdict(c, got.verdict_good ? WIN_COMMIT : WIN_ROLLBACK, got.verdict_line);
+    end
+    got.verdict_valid = 1'b0;
+    got.verdict_good  = 1'b0;
+    got.verdict_line  = 1'b0;
     if (model.fills.exists(c)) begin
-      if (!fill.valid || fill.item !== model.fills[c].item) begin
+      if (!fill.valid || got !== model.fills[c].item) begin
         fail($sformatf(
              "fill of %0d: got valid %0b item %p, expected %p",
              model.fills[c].item.seq,
              fill.valid,
-             fill.item,
+             got,
              model.fills[c].item
              ));
       end
@@ -284,20 +316,14 @@ module tb #(
       end
       fills_seen++;
       model.fills.delete(c);
-    end else if (fill.valid && fill.item.kind == WIN_FILL && !fill.item.replay) begin
-      fail($sformatf("unexpected fill of %0d", fill.item.seq));
-    end else if (fill.valid && fill.item.kind == WIN_FILL) begin
+    end else if (fill.valid && got.kind == WIN_FILL && !got.replay) begin
+      fail($sformatf("unexpected fill of %0d", got.seq));
+    end else if (fill.valid && got.kind == WIN_FILL) begin
       check_replay(c);
     end else if (fill.valid) begin
-      if (model.ordered.size() == 0) begin
-        fail("unexpected verdict item");
-      end else begin
-        timed_item_t want = model.ordered.pop_front();
-        if (fill.item !== want.item)
-          fail($sformatf("verdict item %p, expected %p", fill.item, want.item));
-        if (c < want.cycle + 2) fail("verdict item ahead of its decision");
-        ordered_out = c;
-      end
+      if (model.ordered.size() != 0 && !model.ordered[0].item.replay && got !== model.ordered[0].item)
+        fail($sformatf("verdict item %p, expected %p", got, model.ordered[0].item));
+      take_verdict(c, got.kind, got.line);
     end
     if (model.ordered.size() != 0 && c > VerdictWait + (model.ordered[0].cycle + 2 > ordered_out ?
                                                        model.ordered[0].cycle + 2 : ordered_out))
