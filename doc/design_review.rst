@@ -74,8 +74,9 @@ named here is in ``dv/unit`` (unit tests), in the top-level testbench under
        merge, and the clear is exact.
      - ``unit-seq_win`` (inhibit low 2 cycles after the last hole's record
        reaches the window, behind up to two merge slots and around loss
-       declarations); top-level ``resume`` and ``rollback_gap`` (6 cycles
-       from the MAC beat to the held order's first beat)
+       declarations); top-level ``resume``, ``rollback_gap`` and
+       ``random_ab`` (6 cycles from the MAC beat to the first beat of the held
+       order at the head of the queue)
    * - 8
      - The lot stages left out the cap quotient and the units product, which
        in series give 22 to 23 cycles.
