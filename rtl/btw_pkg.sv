@@ -318,6 +318,7 @@ package btw_pkg;
     EVT_STALE           = 8'h04,
     EVT_LOT_REJECTED    = 8'h05,
     EVT_OPT_INDEX_LOST  = 8'h06,
+    EVT_QUEUE_REBUILD   = 8'h07,
     EVT_GAP_OPEN        = 8'h10,
     EVT_GAP_CLOSE       = 8'h11,
     EVT_MSG_COMMIT      = 8'h12,

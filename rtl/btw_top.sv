@@ -64,6 +64,7 @@ module btw_top
   btw_evt_if evt_pos ();
   btw_evt_if evt_lot ();
   btw_evt_if evt_tx ();
+  btw_evt_if evt_queue ();
   btw_host_if host ();
   btw_opt_host_if opt_host ();
   btw_ses_if ses ();
@@ -224,6 +225,7 @@ module btw_top
       .dec          (dec),
       .ord          (ord),
       .hop          (hop_start),
+      .evt          (evt_queue),
       .gap_inhibit  (gap_inhibit),
       .host_inhibit (host_inhibit),
       .kill         (kill),
@@ -294,6 +296,7 @@ module btw_top
       .evt_pos       (evt_pos),
       .evt_lot       (evt_lot),
       .evt_tx        (evt_tx),
+      .evt_queue     (evt_queue),
       .kill          (kill),
       .arm           (arm),
       .armed         (armed),

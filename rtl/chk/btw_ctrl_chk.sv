@@ -3,7 +3,7 @@ module btw_ctrl_chk
 #(
     localparam int PendingWidth = $clog2(CmdQueueDepth + 1),
     localparam int EvqCountWidth = $clog2(EvtQueueDepth + 1),
-    localparam int Sources = 4,
+    localparam int Sources = 5,
     localparam int SourceCountWidth = 3,
     localparam int ArrivalCountWidth = 5
 ) (

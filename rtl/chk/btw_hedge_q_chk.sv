@@ -28,16 +28,23 @@ module btw_hedge_q_chk
     input logic          [  ClOrdIdWidth-1:0] clordid_value,
     input logic          [  ClOrdIdWidth-1:0] clordid_next,
     input logic                               init_busy,
-    input logic                               uncorr_inc,
     input logic          [NumUnderlyings-1:0] order_valid,
     input logic          [NumUnderlyings-1:0] order_queued,
     input logic          [        UndWidth:0] fifo_count,
     input logic                               read_loaded,
-    input logic                               head_loaded
+    input logic                               head_loaded,
+    input logic          [      UndWidth-1:0] head_und,
+    input logic                               fifo_flush,
+    input logic                               rebuild,
+    input logic          [      UndWidth-1:0] sweep_und,
+    input logic                               sweep_push,
+    input logic                               fifo_push,
+    input logic                               evt_valid,
+    input btw_event_t                         evt_data
 );
 
   logic [ClOrdIdWidth-1:0] expected_clordid;
-  logic entry_lost;
+  int unswept;
 
   function automatic logic signed [OrderUnitsWidth-1:0] signed_units(
       input logic sell, input logic [OrderQtyWidth-1:0] qty);
@@ -125,16 +132,40 @@ module btw_hedge_q_chk
   assert property (@(posedge clk) disable iff (!rst_n) kill |=> order_queued == '0)
   else $error("btw_hedge_q_chk: orders left after a kill");
 
-  // an uncorrectable FIFO word loses its underlying, so the count check stops there
-  always_ff @(posedge clk) begin
-    if (!rst_n) entry_lost <= 1'b0;
-    else if (uncorr_inc) entry_lost <= 1'b1;
+  // queued underlyings that the sweep has yet to reach
+  always_comb begin
+    unswept = 0;
+    if (rebuild) begin
+      for (int i = 0; i < NumUnderlyings; i++) begin
+        if (i >= int'(sweep_und) && order_queued[i] && !(head_loaded && int'(head_und) == i))
+          unswept++;
+      end
+    end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n || entry_lost || uncorr_inc) $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
       order_queued
-  ) == int'(fifo_count) + int'(read_loaded) + int'(head_loaded))
+  ) == int'(fifo_count) + int'(read_loaded) + int'(head_loaded) + unswept)
   else $error("btw_hedge_q_chk: queued bits and FIFO occupancy disagree");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !head_loaded || order_queued[head_und])
+  else $error("btw_hedge_q_chk: head underlying %0d is not queued", head_und);
+
+  // rebuild after an uncorrectable queue word
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_flush |=> rebuild && sweep_und == '0 && fifo_count == '0 && !read_loaded)
+  else $error("btw_hedge_q_chk: queue not emptied for the rebuild");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_push |-> !dec_valid && !fifo_push && order_queued[sweep_und] &&
+      !(head_loaded && head_und == sweep_und))
+  else $error("btw_hedge_q_chk: sweep queued underlying %0d", sweep_und);
+
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid == $past(
+      fifo_flush
+  ) && (!evt_valid || evt_data.w0 == {EVT_QUEUE_REBUILD, 24'h0} && evt_data.w1 == '0 &&
+        evt_data.w2 == '0 && evt_data.w3 == '0))
+  else $error("btw_hedge_q_chk: rebuild event %h", evt_data.w0);
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL
@@ -165,10 +196,17 @@ bind btw_hedge_q btw_hedge_q_chk #(
     .clordid_value(clordid_value),
     .clordid_next (clordid_next),
     .init_busy    (init_busy),
-    .uncorr_inc   (uncorr_inc),
     .order_valid  (order_valid),
     .order_queued (order_queued),
     .fifo_count   (fifo_count),
     .read_loaded  (read_loaded),
-    .head_loaded  (head_loaded)
+    .head_loaded  (head_loaded),
+    .head_und     (head_und),
+    .fifo_flush   (fifo_flush),
+    .rebuild      (rebuild),
+    .sweep_und    (sweep_und),
+    .sweep_push   (sweep_push),
+    .fifo_push    (fifo_push),
+    .evt_valid    (evt.valid),
+    .evt_data     (evt.event_data)
 );

@@ -41,6 +41,7 @@ module btw_ctrl
     btw_evt_if.ctrl      evt_pos,
     btw_evt_if.ctrl      evt_lot,
     btw_evt_if.ctrl      evt_tx,
+    btw_evt_if.ctrl      evt_queue,
 
     output logic                    kill,
     output logic                    arm,
@@ -229,6 +230,7 @@ module btw_ctrl
       .evt_pos   (evt_pos),
       .evt_lot   (evt_lot),
       .evt_tx    (evt_tx),
+      .evt_queue (evt_queue),
       .pop       (evq_pop),
       .count     (evq_count),
       .head      (evq_head),

@@ -10,6 +10,7 @@ module btw_ctrl_evq
     btw_evt_if.ctrl evt_pos,
     btw_evt_if.ctrl evt_lot,
     btw_evt_if.ctrl evt_tx,
+    btw_evt_if.ctrl evt_queue,
 
     input  logic                        pop,
     output logic       [CountWidth-1:0] count,
@@ -22,7 +23,7 @@ module btw_ctrl_evq
     output logic uncorr_inc
 );
 
-  localparam int Sources = 4;
+  localparam int Sources = 5;
   localparam int SourceDepth = 4;
   localparam int ArrivalDepth = Sources * SourceDepth;
   localparam int SourceCountWidth = $clog2(SourceDepth + 1);
@@ -43,11 +44,14 @@ module btw_ctrl_evq
   logic [Sources-1:0][SourceCountWidth-1:0] source_count;
   btw_event_t source_head[Sources];
 
-  assign source_valid = {evt_tx.valid, evt_lot.valid, evt_pos.valid, evt_win.valid};
+  assign source_valid = {
+    evt_queue.valid, evt_tx.valid, evt_lot.valid, evt_pos.valid, evt_win.valid
+  };
   assign source_event[0] = evt_win.event_data;
   assign source_event[1] = evt_pos.event_data;
   assign source_event[2] = evt_lot.event_data;
   assign source_event[3] = evt_tx.event_data;
+  assign source_event[4] = evt_queue.event_data;
 
   for (genvar s = 0; s < Sources; s++) begin : g_source
     btw_fifo #(

@@ -8,6 +8,7 @@ module btw_hedge_q
            btw_dec_if.queue                    dec,
            btw_ord_if.queue                    ord,
            btw_hop_if.src                      hop,
+           btw_evt_if.src                      evt,
     input  logic                               gap_inhibit,
     input  logic                               host_inhibit,
     input  logic                               kill,
@@ -51,7 +52,9 @@ module btw_hedge_q
   logic [UndWidth-1:0] fifo_rd_ptr;
   logic [CountWidth-1:0] fifo_count;
   logic fifo_push;
+  logic fifo_write;
   logic fifo_read;
+  logic [UndWidth-1:0] fifo_wr_und;
   logic [FifoCode-1:0] fifo_wr_code;
   // verilator lint_off UNUSEDSIGNAL
   // pad bits above the code word
@@ -106,11 +109,20 @@ module btw_hedge_q
   logic start_now;
   logic start_from_dec;
   logic enqueue;
+  logic enqueue_late;
   logic direct_to_head;
   logic [UndWidth-1:0] start_und;
   order_word_t start_word;
   logic signed [OrderUnitsWidth-1:0] head_units;
   logic signed [OrderUnitsWidth-1:0] start_units;
+
+  // rebuild after an uncorrectable queue word
+  logic fifo_flush;
+  logic rebuild;
+  logic [UndWidth-1:0] sweep_und;
+  logic sweep_step;
+  logic sweep_hit;
+  logic sweep_push;
 
   // error strobes
   logic fifo_corr_event;
@@ -209,7 +221,9 @@ module btw_hedge_q
   assign read_present = read_loaded && !read_double_err;
   assign direct_to_head = enqueue && fifo_count == '0 && !read_present &&
       (!head_loaded || head_leaving);
-  assign fifo_push = enqueue && !direct_to_head;
+  assign fifo_push = enqueue && !direct_to_head && !enqueue_late;
+  assign fifo_write = fifo_push || sweep_push;
+  assign fifo_wr_und = dec.valid ? decision.und : sweep_und;
   assign read_to_head = read_present && (!head_loaded || head_leaving) && !kill;
   assign read_consumed = read_to_head || (read_loaded && read_double_err);
   assign fifo_read = fifo_count != '0 && (!read_loaded || read_consumed) && !kill;
@@ -218,7 +232,7 @@ module btw_hedge_q
   btw_secded_enc #(
       .DataWidth(UndWidth)
   ) u_fifo_enc (
-      .data(decision.und),
+      .data(fifo_wr_und),
       .code(fifo_wr_code)
   );
 
@@ -230,7 +244,7 @@ module btw_hedge_q
       .rd_en  (fifo_read),
       .rd_addr(fifo_rd_ptr),
       .rd_data(fifo_rd_word),
-      .wr_en  (fifo_push),
+      .wr_en  (fifo_write),
       .wr_addr(fifo_wr_ptr),
       .wr_data(FifoRamWidth'(fifo_wr_code))
   );
@@ -306,19 +320,50 @@ module btw_hedge_q
 
   // FIFO pointers and read stage
   always_ff @(posedge clk) begin
-    if (!rst_n || kill) begin
+    if (!rst_n || kill || fifo_flush) begin
       fifo_wr_ptr <= '0;
       fifo_rd_ptr <= '0;
       fifo_count  <= '0;
       read_loaded <= 1'b0;
     end else begin
-      if (fifo_push) fifo_wr_ptr <= fifo_wr_ptr + 1'b1;
+      if (fifo_write) fifo_wr_ptr <= fifo_wr_ptr + 1'b1;
       if (fifo_read) fifo_rd_ptr <= fifo_rd_ptr + 1'b1;
-      if (fifo_push != fifo_read) fifo_count <= fifo_push ? fifo_count + 1'b1 : fifo_count - 1'b1;
+      if (fifo_write != fifo_read) fifo_count <= fifo_write ? fifo_count + 1'b1 : fifo_count - 1'b1;
       if (fifo_read) read_loaded <= 1'b1;
       else if (read_consumed) read_loaded <= 1'b0;
     end
   end
+
+  // An uncorrectable queue word loses its underlying, so the FIFO is emptied
+  // and refilled from the queued bits in index order, one underlying in each
+  // cycle without a decision. The head keeps its underlying. A new underlying
+  // at or above the sweep is left to the sweep, because a push now would
+  // queue it twice.
+  assign fifo_flush = fifo_uncorr_event;
+  assign enqueue_late = fifo_flush || (rebuild && decision.und >= sweep_und);
+  assign sweep_step = rebuild && !dec.valid;
+  assign sweep_hit = order_queued[sweep_und] && !(head_loaded && head_und == sweep_und);
+  assign sweep_push = sweep_step && sweep_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      rebuild   <= 1'b0;
+      sweep_und <= '0;
+    end else if (fifo_flush) begin
+      rebuild   <= 1'b1;
+      sweep_und <= '0;
+    end else if (sweep_step) begin
+      sweep_und <= sweep_und + 1'b1;
+      if (sweep_und == UndWidth'(NumUnderlyings - 1)) rebuild <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) evt.valid <= 1'b0;
+    else evt.valid <= fifo_flush;
+  end
+
+  assign evt.event_data = '{w0: {EVT_QUEUE_REBUILD, 24'h0}, default: '0};
 
   // head register
   always_ff @(posedge clk) begin

@@ -8,6 +8,7 @@ module btw_ctrl_tb
 
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] SlvErr = 2'b10;
+  localparam int EventSources = 5;
 
   logic clk;
   logic rst_n;
@@ -42,6 +43,7 @@ module btw_ctrl_tb
   btw_evt_if evt_pos ();
   btw_evt_if evt_lot ();
   btw_evt_if evt_tx ();
+  btw_evt_if evt_queue ();
 
   btw_rx_line_cfg_t rx_cfg_a;
   btw_rx_line_cfg_t rx_cfg_b;
@@ -103,6 +105,7 @@ module btw_ctrl_tb
       .evt_pos       (evt_pos),
       .evt_lot       (evt_lot),
       .evt_tx        (evt_tx),
+      .evt_queue     (evt_queue),
       .kill          (kill),
       .arm           (arm),
       .armed         (armed),
@@ -1017,16 +1020,18 @@ module btw_ctrl_tb
   endfunction
 
   // one cycle of events, window first, held until the next call or quiet
-  task automatic raise(bit [3:0] mask, btw_event_t events[4]);
+  task automatic raise(bit [EventSources-1:0] mask, btw_event_t events[EventSources]);
     evt_win.valid <= mask[0];
     evt_pos.valid <= mask[1];
     evt_lot.valid <= mask[2];
     evt_tx.valid <= mask[3];
+    evt_queue.valid <= mask[4];
     evt_win.event_data <= events[0];
     evt_pos.event_data <= events[1];
     evt_lot.event_data <= events[2];
     evt_tx.event_data <= events[3];
-    for (int s = 0; s < 4; s++) begin
+    evt_queue.event_data <= events[4];
+    for (int s = 0; s < EventSources; s++) begin
       if (mask[s]) begin
         admit(events[s]);
         if (s == 1 && events[s].w0[31:24] == EVT_OPT_INDEX_LOST) exp_index_lost = 1'b1;
@@ -1041,14 +1046,15 @@ module btw_ctrl_tb
     evt_win.valid <= 1'b0;
     evt_pos.valid <= 1'b0;
     evt_lot.valid <= 1'b0;
-    evt_tx.valid  <= 1'b0;
+    evt_tx.valid <= 1'b0;
+    evt_queue.valid <= 1'b0;
   endtask
 
   task automatic raise_one(int source, btw_event_t event_data);
-    btw_event_t events[4];
+    btw_event_t events[EventSources];
     foreach (events[i]) events[i] = random_event(0);
     events[source] = event_data;
-    raise(4'b1 << source, events);
+    raise(EventSources'(1) << source, events);
   endtask
 
   task automatic check_head(string what);
@@ -1069,10 +1075,11 @@ module btw_ctrl_tb
   endtask
 
   task automatic test_event_order();
-    btw_event_t events[4];
-    // all four in one cycle, then single sources
+    btw_event_t events[EventSources];
+    // every source in one cycle, then single sources
     foreach (events[i]) events[i] = random_event(i % 2 == 1);
-    raise(4'b1111, events);
+    raise('1, events);
+    raise_one(4, random_event(1));
     raise_one(3, random_event(0));
     raise_one(0, random_event(1));
     raise_one(2, random_event(0));
@@ -1082,8 +1089,8 @@ module btw_ctrl_tb
 
     // random traffic kept below the informational limit
     for (int i = 0; i < 120 && evq_model.size() < 40; i++) begin
-      bit [3:0] mask;
-      for (int s = 0; s < 4; s++) begin
+      bit [EventSources-1:0] mask;
+      for (int s = 0; s < EventSources; s++) begin
         mask[s]   = $urandom_range(9, 0) == 0;
         events[s] = random_event(1'($urandom()));
       end
@@ -1097,12 +1104,12 @@ module btw_ctrl_tb
   task automatic test_event_limits();
     logic [ 1:0] resp;
     logic [31:0] data;
-    for (int i = 0; i < 50; i++) raise_one($urandom_range(3, 0), random_event(0));
+    for (int i = 0; i < 50; i++) raise_one($urandom_range(EventSources - 1, 0), random_event(0));
     quiet();
     idle(8);
     check_reg(RegEvqCount, "informational limit");
     check_reg(RegCounter + 4 * (64 + CNT_PIPE_EVT_DROP), "informational drops");
-    for (int i = 0; i < 17; i++) raise_one($urandom_range(3, 0), random_event(1));
+    for (int i = 0; i < 17; i++) raise_one($urandom_range(EventSources - 1, 0), random_event(1));
     raise_one(2, random_event(0));
     quiet();
     idle(8);
@@ -1217,13 +1224,13 @@ module btw_ctrl_tb
 
   // reset with work in progress
   task automatic test_mid_reset();
-    btw_event_t events[4];
+    btw_event_t events[EventSources];
     init_busy <= 1'b1;
     for (int i = 0; i < 5; i++) doorbell(CmdEvaluate);
     foreach (events[i]) events[i] = random_event(0);
     strobes_on = 1'b1;
     fork
-      raise(4'b1111, events);
+      raise('1, events);
       u_bfm.write_issue(HostAddrWidth'(RegGapTimer), 32'h1234);
     join
     quiet();
@@ -1251,10 +1258,12 @@ module btw_ctrl_tb
     evt_pos.valid = 1'b0;
     evt_lot.valid = 1'b0;
     evt_tx.valid = 1'b0;
+    evt_queue.valid = 1'b0;
     evt_win.event_data = '0;
     evt_pos.event_data = '0;
     evt_lot.event_data = '0;
     evt_tx.event_data = '0;
+    evt_queue.event_data = '0;
     model = new(LineBEnable, Coalesce);
 
     do_reset();

@@ -12,6 +12,9 @@ module btw_orders_tb;
   localparam int StampLag = 7;
   localparam int HistoryDepth = 64;
   localparam int Never = -1000;
+  localparam int FifoCode = UndWidth + secded_check_bits(UndWidth);
+  localparam int FifoTop = FifoCode - 1;
+  localparam int EccRound = 12;
 
   // clock and reset
   logic clk;
@@ -29,6 +32,7 @@ module btw_orders_tb;
   btw_hop_if hop_done ();
   btw_dep_if dep ();
   btw_evt_if evt ();
+  btw_evt_if evt_queue ();
 
   logic gap_inhibit;
   logic host_inhibit;
@@ -60,6 +64,7 @@ module btw_orders_tb;
       .dec          (dec),
       .ord          (ord),
       .hop          (hop_start),
+      .evt          (evt_queue),
       .gap_inhibit  (gap_inhibit),
       .host_inhibit (host_inhibit),
       .kill         (kill),
@@ -168,7 +173,6 @@ module btw_orders_tb;
   word_t q_word[NumUnderlyings];
   int q_enq_time[NumUnderlyings];
   int limbo_until[NumUnderlyings];
-  bit lost[NumUnderlyings];
   bit wait_abort[NumUnderlyings];
   int fifo[$];
   int ready_at;
@@ -233,6 +237,9 @@ module btw_orders_tb;
   bit cov_length[TplBytes+1];
   int corr_seen;
   int uncorr_seen;
+  int rebuild_seen;
+  int starts_seen[NumUnderlyings];
+  int evals_seen[NumUnderlyings];
 
   // helpers
   function automatic int max2(input int a, input int b);
@@ -343,7 +350,6 @@ module btw_orders_tb;
       q_valid[u] = 1'b0;
       q_queued[u] = 1'b0;
       limbo_until[u] = Never;
-      lost[u] = 1'b0;
       wait_abort[u] = 1'b0;
     end
     fifo.delete();
@@ -581,6 +587,16 @@ module btw_orders_tb;
     check(!init_busy, "init_busy");
     if (corr_inc) corr_seen++;
     if (uncorr_inc) uncorr_seen++;
+    if (ord.start) starts_seen[int'(ord.order.und)]++;
+    if (eval_seen) evals_seen[int'(hop_start.op.und)]++;
+    if (evt_queue.valid) begin
+      rebuild_seen++;
+      check(
+          evt_queue.event_data.w0 == {8'(EVT_QUEUE_REBUILD), 24'h0} &&
+                evt_queue.event_data.w1 == '0 && evt_queue.event_data.w2 == '0 &&
+                evt_queue.event_data.w3 == '0,
+          $sformatf("rebuild event %h", evt_queue.event_data.w0));
+    end
   endtask
 
   // step 2: inputs for this cycle
@@ -685,7 +701,7 @@ module btw_orders_tb;
     d.kind  = kind;
     d.und   = UndWidth'(und);
     d.order = $urandom_range(99) < p_order;
-    if (limbo_until[und] >= cycle || lost[und]) d.order = 1'b0;
+    if (limbo_until[und] >= cycle) d.order = 1'b0;
     d.sell = 1'($urandom);
     d.lots = LotWidth'($urandom);
     d.qty = $urandom_range(3) == 0 ? $urandom : $urandom_range(1 << 20, 1);
@@ -791,7 +807,6 @@ module btw_orders_tb;
         q_valid[u] = 1'b0;
         q_queued[u] = 1'b0;
         limbo_until[u] = Never;
-        lost[u] = 1'b0;
       end
       fifo.delete();
       drain_until = cycle;
@@ -908,12 +923,22 @@ module btw_orders_tb;
     drive_rst_n = 1'b1;
   endtask
 
-  // queue orders with the engine disarmed, damage some words, then let them go
-  task automatic ecc_test();
-    int unds[8];
-    int hits;
-    int corr_before;
-    int uncorr_before;
+  // An uncorrectable queue word keeps the head and queues every other
+  // underlying again in index order from the damaged word onward.
+  task automatic requeue_from(input int position);
+    int rest[$];
+    while (fifo.size() > position) rest.push_front(fifo.pop_back());
+    rest.sort();
+    foreach (rest[i]) fifo.push_back(rest[i]);
+  endtask
+
+  function automatic int fifo_position(input int und);
+    foreach (fifo[i]) if (fifo[i] == und) return i;
+    return -1;
+  endfunction
+
+  // queue the round's underlyings with the engine disarmed
+  task automatic queue_round(input int unds[EccRound]);
     p_arm = 0;
     p_kill = 0;
     p_order = 100;
@@ -928,10 +953,11 @@ module btw_orders_tb;
     drive_gap = 1'b0;
     drive_host = 1'b0;
     run_cycles(40);
-    corr_before   = corr_seen;
-    uncorr_before = uncorr_seen;
-    for (int i = 0; i < 8; i++) unds[i] = 10 + 13 * i;
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < EccRound; i++) begin
+      starts_seen[unds[i]] = 0;
+      evals_seen[unds[i]]  = 0;
+    end
+    for (int i = 0; i < EccRound; i++) begin
       @(negedge clk);
       check_outputs();
       drive_inputs();
@@ -945,32 +971,121 @@ module btw_orders_tb;
       cycle++;
     end
     run_cycles(4);
-    flip_order_bits(unds[3], 5, -1);
-    flip_order_bits(unds[5], 5, 40);
-    flip_fifo_bits(unds[6], 2, -1, hits);
-    check(hits != 0, "no FIFO word found for the single-bit flip");
-    // a lost FIFO word takes its underlying with it until the next kill
-    flip_fifo_bits(unds[7], 1, 12, hits);
-    check(hits != 0, "no FIFO word found for the double-bit flip");
-    q_valid[unds[5]] = 1'b0;
-    for (int i = 0; i < fifo.size(); i++)
-      if (fifo[i] == unds[7]) begin
-        fifo.delete(i);
-        break;
-      end
-    lost[unds[7]] = 1'b1;
-    q_valid[unds[7]] = 1'b0;
-    q_queued[unds[7]] = 1'b0;
-    ecc_slack = 4;
+  endtask
+
+  // arm and run until the model's queue is empty
+  task automatic drain_round();
+    ecc_slack = 1 << 20;
     traffic = 1'b1;
     p_order = 0;
     p_arm = 100;
-    run_cycles(400);
-    check(corr_seen - corr_before == 2, $sformatf(
-          "%0d corrected errors counted, expected 2", corr_seen - corr_before));
-    check(uncorr_seen - uncorr_before == 2, $sformatf(
-          "%0d uncorrectable errors counted, expected 2", uncorr_seen - uncorr_before));
-    check(fifo.size() == 0, "orders left after the error test");
+    for (int i = 0; i < 60 && fifo.size() != 0; i++) run_cycles(100);
+    run_cycles(100);
+    check(fifo.size() == 0, $sformatf("%0d orders left after the error round", fifo.size()));
+  endtask
+
+  // every queued underlying starts exactly once, a dropped one never (or is evaluated once)
+  task automatic check_round(input int unds[EccRound], input int dropped);
+    for (int i = 0; i < EccRound; i++) begin
+      if (unds[i] == dropped) begin
+        check(starts_seen[unds[i]] == 0 && evals_seen[unds[i]] == (Coalesce ? 0 : 1), $sformatf(
+              "dropped underlying %0d: %0d starts, %0d evaluations",
+              unds[i],
+              starts_seen[unds[i]],
+              evals_seen[unds[i]]
+              ));
+      end else begin
+        check(starts_seen[unds[i]] == 1 && evals_seen[unds[i]] == 0, $sformatf(
+              "underlying %0d: %0d starts, %0d evaluations",
+              unds[i],
+              starts_seen[unds[i]],
+              evals_seen[unds[i]]
+              ));
+      end
+    end
+  endtask
+
+  task automatic check_counts(input int corr, input int uncorr, input int rebuilds,
+                              input int corr_before, input int uncorr_before,
+                              input int rebuild_before, input string what);
+    check(corr_seen - corr_before == corr, $sformatf(
+          "%s: %0d corrected errors counted, expected %0d", what, corr_seen - corr_before, corr));
+    check(uncorr_seen - uncorr_before == uncorr, $sformatf(
+          "%s: %0d uncorrectable errors counted, expected %0d",
+          what,
+          uncorr_seen - uncorr_before,
+          uncorr
+          ));
+    check(rebuild_seen - rebuild_before == rebuilds, $sformatf(
+          "%s: %0d rebuild events, expected %0d", what, rebuild_seen - rebuild_before, rebuilds));
+  endtask
+
+  // Damage queued words with the engine disarmed, then let them go. The head
+  // and the read stage hold the first two underlyings, so only words from
+  // position 2 on are still in the RAM.
+  task automatic ecc_test();
+    int unds[EccRound];
+    int hits;
+    int corr_before;
+    int uncorr_before;
+    int rebuild_before;
+    int position;
+
+    // single flips at both ends of the word, a double flip at the low end,
+    // and single and double flips in unstarted orders
+    unds = '{90, 12, 77, 33, 120, 5, 64, 101, 20, 50, 3, 115};
+    queue_round(unds);
+    corr_before = corr_seen;
+    uncorr_before = uncorr_seen;
+    rebuild_before = rebuild_seen;
+    flip_order_bits(unds[2], 5, -1);
+    flip_order_bits(unds[5], 5, 40);
+    q_valid[unds[5]] = 1'b0;
+    flip_fifo_bits(unds[3], 0, -1, hits);
+    check(hits != 0, "no FIFO word found for the low single-bit flip");
+    flip_fifo_bits(unds[4], FifoTop, -1, hits);
+    check(hits != 0, "no FIFO word found for the high single-bit flip");
+    flip_fifo_bits(unds[7], 0, 1, hits);
+    check(hits != 0, "no FIFO word found for the low double-bit flip");
+    requeue_from(7);
+    drain_round();
+    check_round(unds, unds[5]);
+    check_counts(3, 2, 1, corr_before, uncorr_before, rebuild_before, "first round");
+
+    // a double flip at the high end, one behind it that the flush discards,
+    // and a third in a word that the sweep queued
+    unds = '{700, 31, 999, 64, 7, 512, 300, 45, 1023, 0, 260, 88};
+    queue_round(unds);
+    corr_before = corr_seen;
+    uncorr_before = uncorr_seen;
+    rebuild_before = rebuild_seen;
+    flip_fifo_bits(unds[4], FifoTop - 1, FifoTop, hits);
+    check(hits != 0, "no FIFO word found for the high double-bit flip");
+    flip_fifo_bits(unds[9], 3, 9, hits);
+    check(hits != 0, "no FIFO word found for the discarded double-bit flip");
+    requeue_from(4);
+    ecc_slack = 1 << 20;
+    traffic = 1'b1;
+    p_order = 0;
+    p_arm = 100;
+    for (int i = 0; i < 2000 && rebuild_seen == rebuild_before; i++) run_cycles(1);
+    check(rebuild_seen == rebuild_before + 1, "no rebuild after the high double-bit flip");
+
+    // hold the starts while the sweep passes underlying 260, then damage its new word
+    drive_host = 1'b1;
+    run_cycles(600);
+    position = fifo_position(260);
+    check(position >= 3, $sformatf("underlying 260 at queue position %0d", position));
+    if (position >= 3) begin
+      flip_fifo_bits(260, 0, FifoTop, hits);
+      check(hits != 0, "no FIFO word found for the flip during the rebuild");
+      requeue_from(position);
+    end
+    drive_host = 1'b0;
+    drain_round();
+    check_round(unds, -1);
+    check_counts(0, 2, 2, corr_before, uncorr_before, rebuild_before, "second round");
+
     @(negedge clk);
     check_outputs();
     drive_inputs();
