@@ -14,8 +14,8 @@ reach: depth 12
 smtbmc yices
 
 [script]
-~slim: read_slang btw_pkg.sv btw_dec_if.sv btw_ord_if.sv btw_hop_if.sv btw_secded_enc.sv btw_secded_dec.sv btw_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv btw_hedge_q.sv btw_hedge_q_fv.sv --top btw_hedge_q_fv
-slim: read_slang btw_pkg.sv btw_dec_if.sv btw_ord_if.sv btw_hop_if.sv btw_secded_enc.sv btw_secded_dec.sv btw_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv btw_hedge_q.sv btw_hedge_q_fv.sv --top btw_hedge_q_fv -G Coalesce=0
+~slim: read_slang btw_pkg.sv btw_dec_if.sv btw_ord_if.sv btw_hop_if.sv btw_evt_if.sv btw_secded_enc.sv btw_secded_dec.sv btw_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv btw_hedge_q.sv btw_hedge_q_fv.sv --top btw_hedge_q_fv
+slim: read_slang btw_pkg.sv btw_dec_if.sv btw_ord_if.sv btw_hop_if.sv btw_evt_if.sv btw_secded_enc.sv btw_secded_dec.sv btw_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv btw_hedge_q.sv btw_hedge_q_fv.sv --top btw_hedge_q_fv -G Coalesce=0
 prep -top btw_hedge_q_fv
 
 [files]
@@ -23,6 +23,7 @@ rtl/btw_pkg.sv
 rtl/if/btw_dec_if.sv
 rtl/if/btw_ord_if.sv
 rtl/if/btw_hop_if.sv
+rtl/if/btw_evt_if.sv
 rtl/common/btw_secded_enc.sv
 rtl/common/btw_secded_dec.sv
 rtl/common/btw_ram_1r1w.sv

@@ -22,6 +22,7 @@ module btw_hedge_q_fv
   btw_dec_if dec ();
   btw_ord_if ord ();
   btw_hop_if hop ();
+  btw_evt_if evt ();
 
   logic armed;
   logic [ClOrdIdWidth-1:0] clordid_next;
@@ -41,6 +42,7 @@ module btw_hedge_q_fv
       .dec          (dec),
       .ord          (ord),
       .hop          (hop),
+      .evt          (evt),
       .gap_inhibit  (gap_inhibit),
       .host_inhibit (host_inhibit),
       .kill         (kill),
@@ -99,6 +101,39 @@ module btw_hedge_q_fv
   assert property (@(posedge clk) !rst_n || !ord.start || !open);
   assert property (@(posedge clk) !rst_n || !ord.start || ord.order.clordid == expected_id);
   assert property (@(posedge clk) !rst_n || clordid_next == expected_id);
+
+  // An uncorrectable queue word empties the FIFO, starts the sweep at
+  // underlying 0 and raises the event. The sweep queues only queued
+  // underlyings outside the head, in cycles without a decision.
+  logic flushed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) flushed <= 1'b0;
+    else flushed <= dut.fifo_flush;
+  end
+
+  assert property (@(posedge clk) !rst_n || !flushed || dut.rebuild && dut.sweep_und == '0 &&
+      dut.fifo_count == '0 && !dut.read_loaded);
+  assert property (@(posedge clk) !rst_n || evt.valid == flushed);
+  assert property (@(posedge clk) !rst_n || !dut.sweep_push || !dec_valid && !dut.fifo_push &&
+      dut.order_queued[dut.sweep_und] && !(dut.head_loaded && dut.head_und == dut.sweep_und));
+  assert property (@(posedge clk) !rst_n || !dut.read_to_head || !dut.read_double_err);
+
+  // A head word read with an uncorrectable error never starts. It is
+  // replaced only by a forwarded decision or by the next underlying.
+  logic head_corrupt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) head_corrupt <= 1'b0;
+    else if (!dut.head_loaded || dut.head_leaving) head_corrupt <= 1'b0;
+    else if (dut.dec_head && dut.dec_set) head_corrupt <= 1'b0;
+    else if (dut.head_pending && dut.ram_double_err) head_corrupt <= 1'b1;
+  end
+
+  assert property (@(posedge clk) !rst_n || !head_corrupt || dut.head_loaded);
+  assert property (@(posedge clk) !rst_n || !head_corrupt || !dut.order_valid[dut.head_und]);
+  assert property (@(posedge clk) !rst_n || !head_corrupt || !dut.head_start ||
+      dut.start_from_dec);
 
   // reachability
   logic [1:0] commits;
