@@ -619,7 +619,7 @@ An order starts when the engine is armed, no inhibit is asserted, no message is
 in flight, the previous message's commit or abort op has been applied, its
 underlying is not waiting for an abort op's decision, and no other order is
 ahead of it. Orders start in the order in which their underlyings were first
-queued.
+queued, except after a queue word is lost (see Errors in the queue).
 
 Default build (coalescing)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -630,11 +630,6 @@ keeps its place in the queue while its order is replaced. When a withdrawn
 order comes back before its old place has reached the head of the queue, it
 may keep that place or go to the tail, so the start order between it and the
 orders queued after it is free.
-
-A single-bit error in an unstarted order or in the queue of underlyings is
-corrected and counted (``ECC_ORD_CORR``). An uncorrectable order word drops
-that order (``ECC_ORD_UNCORR``), and the next decision for its underlying
-queues it again.
 
 Decisions that were taken before an order started still count the old in-flight
 units, so decisions for the started underlying that were taken before its start
@@ -665,6 +660,30 @@ beat must stay stable until it is accepted, and it commits.
 then evaluates every underlying, 0 to 1,023, as host ops. It completes when
 the last evaluation has been issued, and it is rejected when ``TPL_LENGTH`` is
 below 9. A kill during an ``ARM`` stops its remaining evaluations.
+
+Errors in the queue
+~~~~~~~~~~~~~~~~~~~
+
+Unstarted orders and the queue of underlyings are stored with single-error
+correction and double-error detection. A single-bit error in either is
+corrected and counted (``ECC_ORD_CORR``).
+
+An uncorrectable order word is counted (``ECC_ORD_UNCORR``) and drops that
+order when its underlying reaches the head of the queue. No start is issued
+for it. In the default build the next decision for the underlying queues it
+again. In the slim build an evaluation is issued in its place, as for a voided
+order.
+
+An uncorrectable word in the queue of underlyings is counted
+(``ECC_ORD_UNCORR``) and raises a ``QUEUE_REBUILD`` event. The queue is then
+rebuilt. The underlying at its head keeps its place, and every other
+underlying with an unstarted order (in the slim build also one with a voided
+order) is queued again behind it in ascending index order. The rebuild sweeps
+the 1,024 underlyings in index order, one in each cycle without a decision,
+so it takes at least 1,024 cycles. An underlying that is queued for the first
+time while the sweep runs may start before or after those that are queued
+again, and a further uncorrectable word during the sweep starts the rebuild
+over. A kill ends the rebuild, since it drops every unstarted order.
 
 Order messages
 --------------
@@ -1050,6 +1069,10 @@ word 1.
      - ``OPT_INDEX_LOST``
      - 13:0 option id
      - zero
+   * - 0x07
+     - ``QUEUE_REBUILD``
+     - zero
+     - zero
    * - 0x10
      - ``GAP_OPEN``
      - 18:16 session
@@ -1078,7 +1101,7 @@ critical event is accepted while fewer than 64 are queued, so 16 entries are
 kept for critical events. When even those are full, the event is lost,
 ``STATUS.evq_overflow`` is set and all hedging is inhibited until the host
 clears that bit. Events are queued in arrival order, and events from different
-units in one cycle in a fixed order (window, positions, lot table, egress). The
+units in one cycle in a fixed order (window, positions, lot table, egress, order queue). The
 data path never waits for the host. A pop in the same cycle as an arriving
 event takes effect after that event's admission check.
 

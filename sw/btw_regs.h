@@ -96,6 +96,7 @@
 #define BTW_EVT_STALE           0x04u
 #define BTW_EVT_LOT_REJECTED    0x05u
 #define BTW_EVT_OPT_INDEX_LOST  0x06u
+#define BTW_EVT_QUEUE_REBUILD   0x07u
 #define BTW_EVT_GAP_OPEN        0x10u
 #define BTW_EVT_GAP_CLOSE       0x11u
 #define BTW_EVT_MSG_COMMIT      0x12u
