@@ -39,12 +39,22 @@ module btw_hedge_q_chk
     input logic          [      UndWidth-1:0] sweep_und,
     input logic                               sweep_push,
     input logic                               fifo_push,
+    input logic                               read_to_head,
+    input logic                               read_double_err,
+    input logic                               head_pending,
+    input logic                               head_leaving,
+    input logic                               head_start,
+    input logic                               dec_head,
+    input logic                               dec_set,
+    input logic                               start_from_dec,
+    input logic                               ram_double_err,
     input logic                               evt_valid,
     input btw_event_t                         evt_data
 );
 
   logic [ClOrdIdWidth-1:0] expected_clordid;
   int unswept;
+  logic head_corrupt;
 
   function automatic logic signed [OrderUnitsWidth-1:0] signed_units(
       input logic sell, input logic [OrderQtyWidth-1:0] qty);
@@ -161,6 +171,25 @@ module btw_hedge_q_chk
       !(head_loaded && head_und == sweep_und))
   else $error("btw_hedge_q_chk: sweep queued underlying %0d", sweep_und);
 
+  assert property (@(posedge clk) disable iff (!rst_n) read_to_head |-> !read_double_err)
+  else $error("btw_hedge_q_chk: uncorrectable queue word moved to the head");
+
+  // a head word read with an uncorrectable error never starts
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) head_corrupt <= 1'b0;
+    else if (!head_loaded || head_leaving) head_corrupt <= 1'b0;
+    else if (dec_head && dec_set) head_corrupt <= 1'b0;
+    else if (head_pending && ram_double_err) head_corrupt <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_corrupt |-> head_loaded &&
+      !order_valid[head_und])
+  else
+    $error("btw_hedge_q_chk: order of underlying %0d valid after an uncorrectable word", head_und);
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_corrupt && head_start |-> start_from_dec)
+  else $error("btw_hedge_q_chk: start from an uncorrectable order word");
+
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid == $past(
       fifo_flush
   ) && (!evt_valid || evt_data.w0 == {EVT_QUEUE_REBUILD, 24'h0} && evt_data.w1 == '0 &&
@@ -173,40 +202,49 @@ endmodule
 bind btw_hedge_q btw_hedge_q_chk #(
     .Coalesce(Coalesce)
 ) u_hedge_q_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .dec_valid    (dec.valid),
-    .decision     (dec.decision),
-    .inflight_busy(dec.inflight_busy),
-    .inflight_set (dec.inflight_set),
-    .inflight     (dec.inflight),
-    .start        (ord.start),
-    .order        (ord.order),
-    .busy         (ord.busy),
-    .done         (ord.done),
-    .done_commit  (ord.done_commit),
-    .hop_valid    (hop.valid),
-    .hop_op       (hop.op),
-    .gap_inhibit  (gap_inhibit),
-    .host_inhibit (host_inhibit),
-    .kill         (kill),
-    .arm          (arm),
-    .armed        (armed),
-    .clordid_write(clordid_write),
-    .clordid_value(clordid_value),
-    .clordid_next (clordid_next),
-    .init_busy    (init_busy),
-    .order_valid  (order_valid),
-    .order_queued (order_queued),
-    .fifo_count   (fifo_count),
-    .read_loaded  (read_loaded),
-    .head_loaded  (head_loaded),
-    .head_und     (head_und),
-    .fifo_flush   (fifo_flush),
-    .rebuild      (rebuild),
-    .sweep_und    (sweep_und),
-    .sweep_push   (sweep_push),
-    .fifo_push    (fifo_push),
-    .evt_valid    (evt.valid),
-    .evt_data     (evt.event_data)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .dec_valid      (dec.valid),
+    .decision       (dec.decision),
+    .inflight_busy  (dec.inflight_busy),
+    .inflight_set   (dec.inflight_set),
+    .inflight       (dec.inflight),
+    .start          (ord.start),
+    .order          (ord.order),
+    .busy           (ord.busy),
+    .done           (ord.done),
+    .done_commit    (ord.done_commit),
+    .hop_valid      (hop.valid),
+    .hop_op         (hop.op),
+    .gap_inhibit    (gap_inhibit),
+    .host_inhibit   (host_inhibit),
+    .kill           (kill),
+    .arm            (arm),
+    .armed          (armed),
+    .clordid_write  (clordid_write),
+    .clordid_value  (clordid_value),
+    .clordid_next   (clordid_next),
+    .init_busy      (init_busy),
+    .order_valid    (order_valid),
+    .order_queued   (order_queued),
+    .fifo_count     (fifo_count),
+    .read_loaded    (read_loaded),
+    .head_loaded    (head_loaded),
+    .head_und       (head_und),
+    .fifo_flush     (fifo_flush),
+    .rebuild        (rebuild),
+    .sweep_und      (sweep_und),
+    .sweep_push     (sweep_push),
+    .fifo_push      (fifo_push),
+    .read_to_head   (read_to_head),
+    .read_double_err(read_double_err),
+    .head_pending   (head_pending),
+    .head_leaving   (head_leaving),
+    .head_start     (head_start),
+    .dec_head       (dec_head),
+    .dec_set        (dec_set),
+    .start_from_dec (start_from_dec),
+    .ram_double_err (ram_double_err),
+    .evt_valid      (evt.valid),
+    .evt_data       (evt.event_data)
 );
