@@ -397,9 +397,12 @@ on.
 
 When the record that fills a session's last hole arrives, the inhibit clears at
 most 4 cycles after the MAC beat that completed that record's quantity (unless
-another session still holds it). An order held by the gap then starts, and its
-first egress beat has ``tvalid`` at most 6 cycles after that MAC beat, when the
-egress is idle. The inhibit never clears while a hole remains.
+another session still holds it). An order held by the gap that is at the head of
+the queue when the inhibit clears then starts, and its first egress beat has
+``tvalid`` at most 6 cycles after that MAC beat, when the egress is idle. Each
+withdrawn order ahead of it (in the slim build, each voided one) delays its
+start by one cycle, and the read of its own order word as it moves up to the
+head adds one more. The inhibit never clears while a hole remains.
 
 The gap timer (``GAP_TIMER``, in cycles, zero meaning that it never expires)
 starts when a session has an unseen number below H. It latches H as its mark
