@@ -24,7 +24,11 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+
+# room beside the macro pins for the wires that leave them, and no M4 beside
+# the register file pins
+export MACRO_PLACE_HALO = 10 10
+export POST_FLOORPLAN_TCL = $(syn_dir)macro_obstruction.tcl
 
 # every failing end is repaired, not only the worst tenth
 export TNS_END_PERCENT = 100
