@@ -18,3 +18,27 @@ close $summary
 
 # design rules of the finished layout, fill included
 drt::check_drc -output_file $::env(REPORTS_DIR)/signoff_drc.rpt
+
+# cells and macros of the finished layout, without fill and taps
+set cells 0
+set macros 0
+set area 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] in {CORE_SPACER CORE_WELLTAP}
+      || [$master isFiller]} {
+    continue
+  }
+  if {[$master isBlock]} {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr {$area + [$master getWidth] * [$master getHeight]}]
+}
+set microns [[ord::get_db_block] getDbUnitsPerMicron]
+set summary [open $::env(REPORTS_DIR)/signoff_cells.txt w]
+puts $summary "cells $cells"
+puts $summary "macros $macros"
+puts $summary "area [format %.1f [expr {double($area) / $microns / $microns}]]"
+close $summary
