@@ -67,8 +67,13 @@ synth-unit-%: $(BUILD_DIR)/syn/flow.env
 	@printf '%s\n' $(call UNIT_SOURCES,$*) > $(BUILD_DIR)/synth-unit/$*/sources.f
 	$(call syn_run,$*,$(BUILD_DIR)/synth-unit/$*/sources.f,rtl/units,$(UNIT_PARAMS),$(BUILD_DIR)/synth-unit/$*,$(BUILD_DIR)/synth-unit/$*/stages)
 
-# layout of each unit, or of UNIT alone, through the stock flow scripts
-pnr: $(if $(UNIT),pnr-$(UNIT),$(PNR_UNITS:%=pnr-%))
+# Layout of each unit, or of UNIT alone, through the stock flow scripts. Each
+# unit records the flow's exit code and goes on to the next, and the summary
+# of all units fails if any of them misses.
+PNR_LIST = $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+
+pnr: $(PNR_LIST:%=pnr-%)
+	tclsh syn/pnr_summary.tcl $(BUILD_DIR)/pnr $(PNR_LIST)
 
 pnr-%: synth-unit-%
 	@rm -rf $(BUILD_DIR)/pnr/$*
@@ -78,9 +83,10 @@ pnr-%: synth-unit-%
 		POST_DETAIL_ROUTE_TCL=$(abspath tools/route_check.tcl) \
 		VERILOG_FILES=$(BUILD_DIR)/synth-unit/$*/$*.v \
 		SYNTH_NETLIST_FILES=$(BUILD_DIR)/synth-unit/$*/$*.v \
-		> $(BUILD_DIR)/pnr/$*/flow.log 2>&1 \
-		|| { tail -20 $(BUILD_DIR)/pnr/$*/flow.log; tclsh syn/pnr_summary.tcl $(BUILD_DIR)/pnr/$* $*; exit 1; }
-	@tclsh syn/pnr_summary.tcl $(BUILD_DIR)/pnr/$* $*
+		> $(BUILD_DIR)/pnr/$*/flow.log 2>&1; \
+		echo $$? > $(BUILD_DIR)/pnr/$*/flow.status
+	@test "$$(cat $(BUILD_DIR)/pnr/$*/flow.status)" = 0 || tail -20 $(BUILD_DIR)/pnr/$*/flow.log
+	-@tclsh syn/pnr_summary.tcl $(BUILD_DIR)/pnr $*
 
 # Equivalence against the RTL: the netlist of synth-unit for UNIT, its routed
 # netlist from make pnr with ROUTED=1, or without UNIT a new synthesis of btw_top.
