@@ -6,10 +6,16 @@ foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     report_checks -path_delay $delay -corner $corner -group_path_count 5 \
       -fields {slew cap fanout} >> $report_file
-    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
+    # worst of the path groups
     set slack none
-    if {[llength $paths] > 0} {
-      set slack [format %.1f [get_property [lindex $paths 0] slack]]
+    foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1] {
+      set path_slack [get_property $path slack]
+      if {$slack eq "none" || $path_slack < $slack} {
+        set slack $path_slack
+      }
+    }
+    if {$slack ne "none"} {
+      set slack [format %.1f $slack]
     }
     puts $summary "$corner $check $slack"
   }
