@@ -3,7 +3,6 @@
 # then lands pin vias against the obstruction's edge. The obstruction is
 # widened to the whole macro, as in the single-port abstracts, so that pins are
 # entered from above only.
-set tech [[ord::get_db] getTech]
 foreach master_name {fakeregfile_128x64 fakeregfile_64x64} {
   set master [[ord::get_db] findMaster $master_name]
   if {$master eq "NULL" || $master eq ""} {
