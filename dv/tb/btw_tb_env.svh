@@ -574,6 +574,79 @@ class btw_tb_env;
     end
   endtask
 
+  // every position as the host reads it, one POS_READ after the other; the next argument is
+  // written while the results of the previous read are fetched
+  task check_positions();
+    int unsigned pending;
+    int unsigned done;
+    int unsigned target;
+    int unsigned got[5];
+    int unsigned want[5];
+    int resp;
+    int expected;
+    bit same;
+    int mismatches = 0;
+
+    wait_quiet(20);
+    for (int i = 0; i < 1000; i++) begin
+      host.read(BTW_CMD_PENDING, pending, resp);
+      if (pending == 0) break;
+    end
+    check(pending == 0, "position sweep: command queue empty");
+    host.read(BTW_CMD_DONE, target, resp);
+    host.write(BTW_CMD_ARG0, 0, resp);
+    check(resp == btw_model_reg_write(BTW_CMD_ARG0, 0), "position sweep: CMD_ARG0 write");
+    for (int und = 0; und < 1024; und++) begin
+      host.write_now(BTW_CMD_OP, BTW_OP_POS_READ, resp);
+      check(resp == btw_model_reg_write(BTW_CMD_OP, BTW_OP_POS_READ), $sformatf(
+            "position sweep: POS_READ doorbell for underlying %0d", und));
+      done = target;
+      target++;
+      for (int i = 0; i < 1000 && done != target; i++) host.read_now(BTW_CMD_DONE, done, resp);
+      if (done != target) begin
+        check(0, $sformatf("position sweep: POS_READ of underlying %0d did not complete", und));
+        return;
+      end
+      for (int i = 0; i < 5; i++) begin
+        void'(btw_model_reg_read(BTW_RESULT0 + 4 * i, expected));
+        want[i] = btw_tb_uint_t'(expected);
+      end
+      fork
+        for (int i = 0; i < 5; i++) host.read_now(BTW_RESULT0 + 4 * i, got[i], resp);
+        if (und < 1023) begin
+          int write_resp;
+          host.write_now(BTW_CMD_ARG0, und + 1, write_resp);
+          check(write_resp == btw_model_reg_write(BTW_CMD_ARG0, und + 1),
+                "position sweep: CMD_ARG0 write");
+        end
+      join
+      same = 1'b1;
+      foreach (got[i]) if (got[i] != want[i]) same = 1'b0;
+      if (!same) begin
+        mismatches++;
+        check(0, $sformatf(
+              "position %0d: R 0x%08x%08x N 0x%08x%08x frozen %0d, model R 0x%08x%08x N 0x%08x%08x frozen %0d",
+              und,
+              got[1],
+              got[0],
+              got[3],
+              got[2],
+              got[4],
+              want[1],
+              want[0],
+              want[3],
+              want[2],
+              want[4]
+              ));
+      end
+    end
+    check(mismatches == 0, $sformatf("%0d of 1024 positions differ from the model", mismatches));
+
+    // errors that the sweep met in position and lot words
+    for (int i = BTW_CNT_ECC_POS_CORR; i <= BTW_CNT_ECC_LOT_UNCORR; i++)
+      reg_check(BTW_COUNTER0 + 4 * i);
+  endtask
+
   function int messages_of(int und);
     return messages_for.exists(und) ? messages_for[und] : 0;
   endfunction

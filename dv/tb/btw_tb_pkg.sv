@@ -144,6 +144,8 @@ package btw_tb_pkg;
   localparam int BTW_CNT_WIN_DUPLICATE = 33;
   localparam int BTW_CNT_WIN_PARKED = 34;
   localparam int BTW_CNT_WIN_REPLAYED = 35;
+  localparam int BTW_CNT_ECC_POS_CORR = 50;
+  localparam int BTW_CNT_ECC_LOT_UNCORR = 53;
   localparam int BTW_CNT_PIPE_UNDONE = 65;
 
   localparam int unsigned BTW_ID_VALUE = 32'h4254_5701;

@@ -318,6 +318,9 @@ class btw_tb_rule_tests extends btw_tb_feed_tests;
     env.check(seen_old > 0 && seen_new > 0, $sformatf(
               "records used the old entry %0d times and the new one %0d times", seen_old, seen_new
               ));
+
+    // the model saw none of these host writes and holds the position at zero
+    raw_command(BTW_OP_POS_WRITE, 9);
   endtask
 
   virtual task run(string name);

@@ -99,6 +99,7 @@ module tb #(
 
     env.reset_dut(8);
     tests.run(name);
+    env.check_positions();
     finish(name);
   end
 
