@@ -3,7 +3,7 @@ typedef struct {
   int hedge_units;
 } btw_tb_option_t;
 
-class btw_tb_suite extends btw_tb_rule_tests;
+class btw_tb_suite extends btw_tb_load_tests;
   localparam int OptUnitsCode = 39;
   localparam int OptWordTop = 54;
   localparam int PosWordTop = 119;

@@ -208,6 +208,7 @@ package btw_tb_pkg;
   `include "btw_tb_tests.svh"
   `include "btw_tb_feed_tests.svh"
   `include "btw_tb_rule_tests.svh"
+  `include "btw_tb_load_tests.svh"
   `include "btw_tb_mem_tests.svh"
 
 endpackage
