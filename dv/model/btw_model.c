@@ -351,6 +351,12 @@ void btw_model_fault(int array, int index, int part, int flips) {
   }
 }
 
+/* the model keeps no copy of the order queue and event queue RAMs, so a test that flips bits
+   there names the detections it expects */
+void btw_model_ecc_expect(int counter, int count) {
+  if (counter >= (int)BTW_CNT_ECC_OPT_CORR && counter <= (int)BTW_CNT_ECC_EVQ_UNCORR) m.counter[counter] += (uint32_t)count;
+}
+
 /* a full scrub pass corrects and counts every single-bit error of the option table */
 void btw_model_scrub_pass(void) {
   for (int i = 0; i < NUM_OPTIONS; i++) {

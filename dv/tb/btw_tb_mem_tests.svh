@@ -8,9 +8,22 @@ class btw_tb_suite extends btw_tb_load_tests;
   localparam int OptWordTop = 54;
   localparam int PosWordTop = 119;
   localparam int LotWordTop = 171;
+  localparam int OrderCodeTop = 72;
+  localparam int QueueCodeTop = 14;
+  localparam int QueueWordTop = 15;
+  localparam int QueueSlots = 1024;
+  localparam int UndBits = 10;
+  localparam int EventWordTop = 143;
+  localparam int EventSlots = 64;
+  localparam int QueueOption = 300;
+  localparam int HoleOption = 299;
 
   btw_tb_option_t  options[int];
   longint unsigned seq;
+
+  // underlyings of the order queue tests, in queue order, over every row of both RAMs
+  int              queue_unds   [8]  = '{1, 130, 260, 390, 520, 650, 780, 1023};
+  int              queue_hedges [8];
 
   function new(btw_tb_env env, string cases);
     super.new(env, cases);
@@ -255,10 +268,214 @@ class btw_tb_suite extends btw_tb_load_tests;
     end
   endtask
 
+  // order queue: a hole holds the orders while their words are damaged
+
+  task queue_setup();
+    int result;
+    setup(0);
+    seq = 20000;
+    foreach (queue_unds[i]) begin
+      option(QueueOption + i, queue_unds[i], 32'h0001_0000);
+      env.lot_write(queue_unds[i], 10, BTW_ROUND_ZERO, 10, 100, 1000000, result);
+    end
+    // no lot entry, so the records that open and close the hole order nothing
+    option(HoleOption, 900, 32'h0001_0000);
+    env.session_enable(0, seq);
+    env.arm();
+    env.exact = 1;
+  endtask
+
+  task queue_orders();
+    int started = env.messages_started;
+    env.send(0, single(0, seq + 1, HoleOption, 0, 5));
+    foreach (queue_unds[i]) env.send(0, single(0, seq + 2 + i, QueueOption + i, 0, 20));
+    env.wait_quiet();
+    env.check(env.messages_started == started, "no order starts while the session has a hole");
+    foreach (queue_unds[i]) queue_hedges[i] = env.messages_of(queue_unds[i]);
+  endtask
+
+  task close_hole();
+    env.send(0, single(0, seq, HoleOption, 0, 5));
+    seq += 2 + $size(queue_unds);
+    env.wait_quiet();
+  endtask
+
+  task check_queue_hedges(int expected[8], string what);
+    foreach (queue_unds[i])
+      env.check(env.messages_of(queue_unds[i]) - queue_hedges[i] == expected[i], $sformatf(
+                "%s: %0d hedges for underlying %0d, expected %0d",
+                what,
+                env.messages_of(
+                    queue_unds[i]
+                ) - queue_hedges[i],
+                queue_unds[i],
+                expected[i]
+                ));
+  endtask
+
+  function void flip_order(int und, int bits[$]);
+    foreach (bits[i]) env.mem.order_flip(und, bits[i]);
+    btw_model_ecc_expect(bits.size() > 1 ? BTW_CNT_ECC_ORD_UNCORR : BTW_CNT_ECC_ORD_CORR, 1);
+  endfunction
+
+  // every slot that names the underlying is flipped; the slots outside the queue are written
+  // again before they are read
+  function void flip_queue(int und, int bits[$]);
+    int hits = 0;
+    for (int slot = 0; slot < QueueSlots; slot++) begin
+      logic [QueueWordTop:0] word = env.mem.fifo_word(slot);
+      if (word[UndBits-1:0] != und) continue;
+      foreach (bits[i]) env.mem.fifo_flip(slot, bits[i]);
+      hits++;
+    end
+    env.check(hits > 0, $sformatf("underlying %0d found in the queue RAM", und));
+    btw_model_ecc_expect(bits.size() > 1 ? BTW_CNT_ECC_ORD_UNCORR : BTW_CNT_ECC_ORD_CORR, 1);
+  endfunction
+
+  task test_bitflip_queue();
+    queue_setup();
+
+    // single flips at both ends of order words and queue words are corrected
+    queue_orders();
+    flip_order(queue_unds[4], '{0});
+    flip_order(queue_unds[5], '{OrderCodeTop});
+    flip_queue(queue_unds[6], '{0});
+    flip_queue(queue_unds[7], '{QueueCodeTop});
+    close_hole();
+    check_queue_hedges('{1, 1, 1, 1, 1, 1, 1, 1}, "single flips");
+    env.check_state();
+
+    // an uncorrectable order word drops its order, and the next decision queues it again
+    queue_orders();
+    flip_order(queue_unds[4], '{0, 1});
+    flip_order(queue_unds[5], '{OrderCodeTop - 1, OrderCodeTop});
+    close_hole();
+    check_queue_hedges('{1, 1, 1, 1, 0, 0, 1, 1}, "double flips in order words");
+    command1(BTW_OP_EVALUATE, queue_unds[4]);
+    command1(BTW_OP_EVALUATE, queue_unds[5]);
+    env.wait_quiet();
+    check_queue_hedges('{1, 1, 1, 1, 1, 1, 1, 1}, "evaluation after the dropped orders");
+    env.check_state();
+  endtask
+
+  // an uncorrectable queue word loses only its own order, which the next decision queues again
+  task test_bitflip_fifo();
+    queue_setup();
+    queue_orders();
+    flip_queue(queue_unds[4], '{0, 1});
+    flip_queue(queue_unds[6], '{QueueCodeTop - 1, QueueCodeTop});
+    close_hole();
+    check_queue_hedges('{1, 1, 1, 1, 0, 1, 0, 1}, "double flips in queue words");
+    command1(BTW_OP_EVALUATE, queue_unds[4]);
+    command1(BTW_OP_EVALUATE, queue_unds[6]);
+    env.wait_quiet();
+    check_queue_hedges('{1, 1, 1, 1, 1, 1, 1, 1}, "evaluation after the lost queue words");
+    env.check_state();
+
+    // the queue still works for the same underlyings
+    queue_orders();
+    close_hole();
+    check_queue_hedges('{1, 1, 1, 1, 1, 1, 1, 1}, "orders after the lost queue words");
+    env.check_state();
+  endtask
+
+  // event queue: the low code word holds the first two event words, so an event is found in
+  // the RAM by them
+
+  function int event_slot(int index);
+    logic [63:0] low = {
+      btw_tb_uint_t'(btw_model_evt_word(index, 1)), btw_tb_uint_t'(btw_model_evt_word(index, 0))
+    };
+    int slot = -1;
+    int hits = 0;
+    for (int address = 0; address < EventSlots; address++) begin
+      logic [EventWordTop:0] word = env.mem.event_word(address);
+      if (word[63:0] != low) continue;
+      slot = address;
+      hits++;
+    end
+    env.check(hits == 1, $sformatf("event %0d found once in the event queue RAM (%0d)", index, hits
+              ));
+    return slot;
+  endfunction
+
+  // the damaged events keep their place and are popped; their words are not checked
+  task drain_damaged(int first, int last);
+    int unsigned count;
+    int unsigned w[4];
+    env.reg_check(BTW_EVQ_COUNT);
+    for (int i = 0; i < 200 && btw_model_evt_pending() > 0; i++) begin
+      for (int k = 0; k < 4; k++) env.reg_read(BTW_EVQ_W0 + 4 * k, w[k]);
+      if (i >= first && i <= last)
+        void'(btw_model_evt_match(
+            btw_model_evt_word(
+                0, 0
+            ),
+            btw_model_evt_word(
+                0, 1
+            ),
+            btw_model_evt_word(
+                0, 2
+            ),
+            btw_model_evt_word(
+                0, 3)
+        ));
+      else
+        env.check(btw_model_evt_match(int'(w[0]), int'(w[1]), int'(w[2]), int'(w[3])) != 0,
+                  $sformatf("event %0d: %08x %08x %08x %08x", i, w[0], w[1], w[2], w[3]));
+      env.reg_write(BTW_EVQ_POP, 1);
+    end
+    env.reg_read(BTW_EVQ_COUNT, count);
+    env.check(count == 0, $sformatf("event queue drained, %0d left", count));
+  endtask
+
+  task test_bitflip_events();
+    setup(0);
+    seq = 30000;
+    env.session_enable(0, seq);
+
+    for (int round = 0; round < 2; round++) begin
+      btw_tb_record_t records[$];
+      int slots[2];
+
+      // records of unknown option ids raise one event each, and the third on reach the RAM
+      for (int r = 0; r < 8; r++) records.push_back('{opt: 16384 + r, side: 0, qty: 1 + r});
+      env.send(0, feed_frame(0, seq, records));
+      seq += records.size();
+      env.wait_quiet();
+      env.reg_check(BTW_EVQ_COUNT);
+      slots[0] = event_slot(4);
+      slots[1] = event_slot(5);
+      if (slots[0] < 0 || slots[1] < 0) begin
+        env.drain_events();
+        continue;
+      end
+
+      // both code words, at the ends of the word
+      if (round == 0) begin
+        env.mem.event_flip(slots[0], 0);
+        env.mem.event_flip(slots[1], EventWordTop);
+        btw_model_ecc_expect(BTW_CNT_ECC_EVQ_CORR, 2);
+        env.check_state();
+      end else begin
+        env.mem.event_flip(slots[0], 0);
+        env.mem.event_flip(slots[0], 1);
+        env.mem.event_flip(slots[1], EventWordTop - 1);
+        env.mem.event_flip(slots[1], EventWordTop);
+        btw_model_ecc_expect(BTW_CNT_ECC_EVQ_UNCORR, 2);
+        drain_damaged(4, 5);
+        env.check_state();
+      end
+    end
+  endtask
+
   virtual task run(string name);
     case (name)
       "bitflip": test_bitflip();
-      default:   super.run(name);
+      "bitflip_queue": test_bitflip_queue();
+      "bitflip_fifo": test_bitflip_fifo();
+      "bitflip_events": test_bitflip_events();
+      default: super.run(name);
     endcase
   endtask
 endclass

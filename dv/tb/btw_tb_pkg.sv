@@ -82,6 +82,10 @@ package btw_tb_pkg;
     input int flips
   );
   import "DPI-C" function void btw_model_scrub_pass();
+  import "DPI-C" function void btw_model_ecc_expect(
+    input int counter,
+    input int count
+  );
   import "DPI-C" function int btw_model_und_of_instrument(input int instrument);
   import "DPI-C" function int btw_model_clordid();
   import "DPI-C" function longint btw_model_lot_field(
@@ -146,6 +150,10 @@ package btw_tb_pkg;
   localparam int BTW_CNT_WIN_REPLAYED = 35;
   localparam int BTW_CNT_ECC_POS_CORR = 50;
   localparam int BTW_CNT_ECC_LOT_UNCORR = 53;
+  localparam int BTW_CNT_ECC_ORD_CORR = 54;
+  localparam int BTW_CNT_ECC_ORD_UNCORR = 55;
+  localparam int BTW_CNT_ECC_EVQ_CORR = 56;
+  localparam int BTW_CNT_ECC_EVQ_UNCORR = 57;
   localparam int BTW_CNT_PIPE_UNDONE = 65;
 
   localparam int unsigned BTW_ID_VALUE = 32'h4254_5701;
