@@ -357,6 +357,12 @@ void btw_model_ecc_expect(int counter, int count) {
   if (counter >= (int)BTW_CNT_ECC_OPT_CORR && counter <= (int)BTW_CNT_ECC_EVQ_UNCORR) m.counter[counter] += (uint32_t)count;
 }
 
+/* an uncorrectable word in the queue of underlyings, met by the order queue */
+void btw_model_queue_lost(void) {
+  m.counter[BTW_CNT_ECC_ORD_UNCORR]++;
+  raise_event(evt_w0(BTW_EVT_QUEUE_REBUILD, 0), 0, 0, 0, 0xFFFFFFFFu);
+}
+
 /* a full scrub pass corrects and counts every single-bit error of the option table */
 void btw_model_scrub_pass(void) {
   for (int i = 0; i < NUM_OPTIONS; i++) {

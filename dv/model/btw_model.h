@@ -75,6 +75,7 @@ int btw_model_msg_recent(int und, long long first, int sell, long long qty);
 void btw_model_fault(int array, int index, int part, int flips);
 void btw_model_scrub_pass(void);
 void btw_model_ecc_expect(int counter, int count);
+void btw_model_queue_lost(void);
 
 /* state queries */
 long long btw_model_lot_field(int und, int field);

@@ -294,10 +294,11 @@ class btw_tb_suite extends btw_tb_load_tests;
     foreach (queue_unds[i]) queue_hedges[i] = env.messages_of(queue_unds[i]);
   endtask
 
-  task close_hole();
+  // a rebuild of the queue sweeps every underlying before the last ones start
+  task close_hole(int idle_cycles = 300);
     env.send(0, single(0, seq, HoleOption, 0, 5));
     seq += 2 + $size(queue_unds);
-    env.wait_quiet();
+    env.wait_quiet(idle_cycles);
   endtask
 
   task check_queue_hedges(int expected[8], string what);
@@ -329,7 +330,8 @@ class btw_tb_suite extends btw_tb_load_tests;
       hits++;
     end
     env.check(hits > 0, $sformatf("underlying %0d found in the queue RAM", und));
-    btw_model_ecc_expect(bits.size() > 1 ? BTW_CNT_ECC_ORD_UNCORR : BTW_CNT_ECC_ORD_CORR, 1);
+    if (bits.size() > 1) btw_model_queue_lost();
+    else btw_model_ecc_expect(BTW_CNT_ECC_ORD_CORR, 1);
   endfunction
 
   task test_bitflip_queue();
@@ -345,12 +347,14 @@ class btw_tb_suite extends btw_tb_load_tests;
     check_queue_hedges('{1, 1, 1, 1, 1, 1, 1, 1}, "single flips");
     env.check_state();
 
-    // an uncorrectable order word drops its order, and the next decision queues it again
+    // an uncorrectable order word drops its order; the default build queues it again at the
+    // next decision, the slim build evaluates the underlying in its place
     queue_orders();
     flip_order(queue_unds[4], '{0, 1});
     flip_order(queue_unds[5], '{OrderCodeTop - 1, OrderCodeTop});
     close_hole();
-    check_queue_hedges('{1, 1, 1, 1, 0, 0, 1, 1}, "double flips in order words");
+    check_queue_hedges('{1, 1, 1, 1, !env.coalesce, !env.coalesce, 1, 1},
+                       "double flips in order words");
     command1(BTW_OP_EVALUATE, queue_unds[4]);
     command1(BTW_OP_EVALUATE, queue_unds[5]);
     env.wait_quiet();
@@ -358,25 +362,17 @@ class btw_tb_suite extends btw_tb_load_tests;
     env.check_state();
   endtask
 
-  // an uncorrectable queue word loses only its own order, which the next decision queues again
+  // an uncorrectable queue word rebuilds the queue, and every waiting order starts once
   task test_bitflip_fifo();
     queue_setup();
-    queue_orders();
-    flip_queue(queue_unds[4], '{0, 1});
-    flip_queue(queue_unds[6], '{QueueCodeTop - 1, QueueCodeTop});
-    close_hole();
-    check_queue_hedges('{1, 1, 1, 1, 0, 1, 0, 1}, "double flips in queue words");
-    command1(BTW_OP_EVALUATE, queue_unds[4]);
-    command1(BTW_OP_EVALUATE, queue_unds[6]);
-    env.wait_quiet();
-    check_queue_hedges('{1, 1, 1, 1, 1, 1, 1, 1}, "evaluation after the lost queue words");
-    env.check_state();
-
-    // the queue still works for the same underlyings
-    queue_orders();
-    close_hole();
-    check_queue_hedges('{1, 1, 1, 1, 1, 1, 1, 1}, "orders after the lost queue words");
-    env.check_state();
+    for (int round = 0; round < 2; round++) begin
+      queue_orders();
+      if (round == 0) flip_queue(queue_unds[4], '{0, 1});
+      else flip_queue(queue_unds[5], '{QueueCodeTop - 1, QueueCodeTop});
+      close_hole(2000);
+      check_queue_hedges('{1, 1, 1, 1, 1, 1, 1, 1}, "orders after a lost queue word");
+      env.check_state();
+    end
   endtask
 
   // event queue: the low code word holds the first two event words, so an event is found in

@@ -86,6 +86,7 @@ package btw_tb_pkg;
     input int counter,
     input int count
   );
+  import "DPI-C" function void btw_model_queue_lost();
   import "DPI-C" function int btw_model_und_of_instrument(input int instrument);
   import "DPI-C" function int btw_model_clordid();
   import "DPI-C" function longint btw_model_lot_field(
