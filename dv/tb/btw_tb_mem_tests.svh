@@ -427,8 +427,11 @@ class btw_tb_suite extends btw_tb_load_tests;
 
   task test_bitflip_events();
     setup(0);
+    directed_tables();
     seq = 30000;
     env.session_enable(0, seq);
+    env.arm();
+    env.exact = 1;
 
     for (int round = 0; round < 2; round++) begin
       btw_tb_record_t records[$];
@@ -463,6 +466,12 @@ class btw_tb_suite extends btw_tb_load_tests;
         env.check_state();
       end
     end
+
+    // damaged events leave hedging as it was
+    env.send(0, single(0, seq++, 7, 0, 10));
+    env.wait_quiet();
+    env.check(env.commits == 1, $sformatf("hedge after the damaged events (%0d)", env.commits));
+    env.check_state();
   endtask
 
   virtual task run(string name);
