@@ -172,3 +172,49 @@ named here is in ``dv/unit`` (unit tests), in the top-level testbench under
      - The first egress beat after every reset is a lone abort beat.
      - ``unit-orders`` (post-reset abort beat); top-level ``reset`` and
        ``reset_cut``
+
+Faults found in verification
+----------------------------
+
+The cases below were not found by a review of the plan. They were found by
+the bound checkers and the tests while the window's parking and the order
+queue's error handling were built, and they changed the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 20
+     - Line A's frame fails with 8 numbers parked on line B, and B's own
+       verdict follows one cycle later. B's rollback waits behind the 8
+       replays pending on it, and B's next fill reaches the positions first,
+       so the undo pool marks that fill failed with the old frame.
+     - high
+     - A line's verdict reaches the positions before the first fill of that
+       line's next frame. A verdict travels with a record's fill when a
+       record holds the merge slot. Order across lines is free.
+     - ``unit-seq_win`` (back-to-back failing frames, per-line order check);
+       top-level ``load``; the window checker
+   * - 21
+     - An uncorrectable word in the order queue's FIFO RAM loses its
+       underlying, whose orders then never start until a kill or reset.
+     - high
+     - The FIFO is flushed and rebuilt from the per-underlying queued flags,
+       with a ``QUEUE_REBUILD`` event.
+     - ``unit-orders`` (queue flips); top-level ``bitflip_fifo``
+   * - 22
+     - The record that fills the last hole also withdraws the order at the
+       head of the queue, so the held order behind it starts 8 or 9 cycles
+       after the MAC beat instead of 6.
+     - low
+     - None in the design. The 6-cycle figure at the ports is stated for the
+       order at the head of the queue when the inhibit clears, and each
+       withdrawn place ahead of it adds a cycle. The inhibit figure of 4
+       cycles is unchanged.
+     - top-level ``random_ab`` and ``resume`` (closes behind withdrawn places
+       counted and printed apart)
