@@ -1,9 +1,11 @@
 Protocol models
 ===============
 
-The ordering and replay rules of the two-line feed are checked in two Murphi
-models under ``model/``. ``make model`` runs both and three copies with
-deliberate faults, outside continuous integration.
+The ordering and replay rules of the two-line feed are checked in three Murphi
+models under ``model/``. ``make model`` runs all three and five copies with
+deliberate faults, outside continuous integration. Each copy must give a
+counterexample, and a copy that the fault's edit leaves unchanged fails the
+run.
 
 Feed model
 ----------
@@ -54,6 +56,71 @@ tokens.
 
 The model leaves out parking, replays and the gap timer, and it assumes that
 bitmap updates other than the advance of E are forwarded to the next token.
+The run explores 2,035 states in under a second.
+
+Window parking model
+--------------------
+
+``btw_window_park.m`` follows parking and replay through the window pipeline
+of one session, cycle by cycle. In every cycle the merge slot holds a record, a
+verdict or nothing. The op reads the open frames, the parked copies and the
+pending and parked masks from flops, which hold what the previous op wrote. It
+reads the commit point and the bitmap as the previous op left them, because
+the design selects them a cycle ahead with that op's write and forwards the
+advance of E (checked by the window pipeline model). A copy replayed by a
+failed verdict keeps its place until the output stage reads it out for the
+replay, and a record that finds no free place would be dropped.
+
+The output stage is modelled as designed. A verdict goes straight to the
+positions when nothing waits, and its first replay is read out at once.
+Otherwise the verdict enters the deferred queue together with its replays. The
+head of the queue sends its verdict first and then its replays, one at a time.
+In a record's cycle a waiting verdict travels with the record's fill, which
+the positions apply after the verdict, and a waiting replay holds back.
+
+Each line sends up to three frames of one or two consecutive numbers, starting
+at any number, and every frame ends with a good or a failed verdict. The line
+timing is the one of the frame format, less one cycle that the merge can delay
+a token.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interval in the merge slot
+     - Cycles
+   * - record to the next record of the same line
+     - at least 3
+   * - record to the verdict of its frame
+     - at least 1
+   * - verdict to the first record of the line's next frame
+     - at least 8
+
+The model checks these properties:
+
+* every record gets the outcome of a one-at-a-time reference that follows the
+  classification table, and after every op the commit point, the bitmap, the
+  pending sets and the parked sets agree with the reference,
+* a parked copy always finds a free place,
+* at the positions, a number is applied at most once, not counting copies
+  whose frame the window has already failed,
+* a replay reaches the positions after the rollback of the verdict that caused
+  it,
+* a fill that is pending on a frame reaches the positions after the verdict of
+  the line's previous frame and before the verdict of its own frame,
+* the deferred queue never overflows, the output stage drains within 12 idle
+  cycles once both lines are quiet, and a state with work left always has a
+  step to take,
+* at rest, a number is applied exactly when it has an intact copy, unless the
+  session went stale.
+
+The sizes are four numbers, a span of two, frames of at most two records, two
+parked copies per line and a deferred queue of four entries. The run explores
+1,790,882 states in about two and a half minutes with two threads.
+
+The model leaves out the gap timer and loss declarations, session commands,
+the marks and hole counts, the option lookup and the line queues of the merge.
+A rollback marks its frame's fills failed at once, and the undo ops are not
+modelled.
 
 Findings
 --------
@@ -89,3 +156,21 @@ Findings
      - The replay is pending on its own open frame.
      - ``fault_replay_committed`` in the model; both copies failing, B a few
        cycles after A, in the top-level tests.
+   * - A queued verdict whose replays leave ahead of it is applied after
+       them, so a number is applied twice.
+     - The rollback goes ahead of the replays it causes.
+     - ``fault_replay_first`` in the parking model.
+   * - A line that parks a number it already holds a copy of replays it
+       twice.
+     - A number already parked on either line is a duplicate.
+     - ``fault_park_own`` in the parking model.
+   * - A line's verdict that waits in the deferred queue behind the other
+       line's rollback and replays reaches the positions after the first
+       fill of the line's next frame, when that fill follows the verdict by 3
+       merge cycles or fewer.
+     - Open. The specification gives no frame spacing for the per-line order.
+       At the model's size the order holds from 4 cycles on, and the frame
+       format gives 8. Whether 8 cycles cover a backlog of 8 parked copies
+       per line is not shown.
+     - The parking model with a gap of 3 cycles from a verdict to the line's
+       next record.

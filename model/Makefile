@@ -4,38 +4,60 @@ CC ?= cc
 CFLAGS ?= -O2 -mcx16
 THREADS ?= $(shell nproc)
 
-.PHONY: all feed pipe counterexamples
+FAULTS = fault_no_e_forward fault_park_twice fault_replay_committed \
+  fault_replay_first fault_park_own
 
-all: feed pipe counterexamples
+.PHONY: all feed pipe park counterexamples
+
+all: feed pipe park counterexamples
 
 $(BUILD)/%: %.m
 	@mkdir -p $(BUILD)
 	$(RUMUR) --deadlock-detection stuck --threads $(THREADS) --output $@.c $<
 	$(CC) $(CFLAGS) -o $@ $@.c -lpthread
 
-# both models must finish with no error
+# every model must finish with no error
 feed: $(BUILD)/btw_feed
 	$(BUILD)/btw_feed > $(BUILD)/feed.log 2>&1; status=$$?; tail -4 $(BUILD)/feed.log; exit $$status
 
 pipe: $(BUILD)/btw_window_pipe
 	$(BUILD)/btw_window_pipe > $(BUILD)/pipe.log 2>&1; status=$$?; tail -4 $(BUILD)/pipe.log; exit $$status
 
-# deliberate faults in copies of the models: each must give a counterexample
+park: $(BUILD)/btw_window_park
+	$(BUILD)/btw_window_park > $(BUILD)/park.log 2>&1; status=$$?; tail -4 $(BUILD)/park.log; exit $$status
+
+# deliberate faults in copies of the models: each must give a counterexample.
+# A copy identical to its model fails the target.
 $(BUILD)/fault_no_e_forward.m: btw_window_pipe.m
 	@mkdir -p $(BUILD)
 	sed 's/FORWARD_E: true;/FORWARD_E: false;/' $< > $@
+	! cmp -s $< $@
 
 $(BUILD)/fault_park_twice.m: btw_feed.m
 	@mkdir -p $(BUILD)
 	sed 's/ | (exists m: line_t do park\[m\]\[n\] endexists) | / | /' $< > $@
+	! cmp -s $< $@
 
 $(BUILD)/fault_replay_committed.m: btw_feed.m
 	@mkdir -p $(BUILD)
 	sed 's/        if park_open\[other(l)\]\[n\] then/        if false then/' $< > $@
+	! cmp -s $< $@
 
-counterexamples: $(BUILD)/fault_no_e_forward.m $(BUILD)/fault_park_twice.m $(BUILD)/fault_replay_committed.m
-	@for fault in fault_no_e_forward fault_park_twice fault_replay_committed; do \
-	  cmp -s $(BUILD)/$$fault.m btw_feed.m && { echo "$$fault: fault not applied"; exit 1; }; \
+# a queued verdict sends its replays ahead of its rollback
+$(BUILD)/fault_replay_first.m: btw_window_park.m
+	@mkdir -p $(BUILD)
+	sed -e 's/load_replay := direct | !head_verdict_left;/load_replay := direct | any_left;/' \
+	  -e 's/elsif next_load & head_verdict_left then/elsif next_load \& head_verdict_left \& !any_left then/' $< > $@
+	[ $$(diff $< $@ | grep -c '^>') -eq 2 ]
+
+# a record is parked again on a line that already holds a copy of its number
+$(BUILD)/fault_park_own.m: btw_window_park.m
+	@mkdir -p $(BUILD)
+	sed 's/parked_own := frame\[other(l)\].open & park_mask(l, k, false);/parked_own := false;/' $< > $@
+	! cmp -s $< $@
+
+counterexamples: $(addprefix $(BUILD)/,$(addsuffix .m,$(FAULTS)))
+	@for fault in $(FAULTS); do \
 	  $(RUMUR) --deadlock-detection stuck --threads $(THREADS) --output $(BUILD)/$$fault.c $(BUILD)/$$fault.m || exit 1; \
 	  $(CC) $(CFLAGS) -o $(BUILD)/$$fault $(BUILD)/$$fault.c -lpthread || exit 1; \
 	  if $(BUILD)/$$fault > $(BUILD)/$$fault.log 2>&1; then \
