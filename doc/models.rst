@@ -169,8 +169,8 @@ Findings
        fill of the line's next frame, when that fill follows the verdict by 3
        merge cycles or fewer.
      - Open. The specification gives no frame spacing for the per-line order.
-       At the model's size the order holds from 4 cycles on, and the frame
-       format gives 8. Whether 8 cycles cover a backlog of 8 parked copies
-       per line is not shown.
+       With two or three parked copies per line (three frames per line, a
+       span of three for three copies) the order holds from 4 cycles on,
+       and the frame format gives 8. Eight copies per line are not covered.
      - The parking model with a gap of 3 cycles from a verdict to the line's
        next record.
