@@ -95,6 +95,9 @@ a token.
    * - verdict to the first record of the line's next frame
      - at least 8
 
+The intervals are minimums, so a property that holds with shorter intervals
+also holds with these.
+
 The model checks these properties:
 
 * every record gets the outcome of a one-at-a-time reference that follows the
@@ -102,7 +105,8 @@ The model checks these properties:
   pending sets and the parked sets agree with the reference,
 * a parked copy always finds a free place,
 * at the positions, a number is applied at most once, not counting copies
-  whose frame the window has already failed,
+  whose frame the window has already failed (a live fill may pass the other
+  line's queued rollback),
 * a replay reaches the positions after the rollback of the verdict that caused
   it,
 * a fill that is pending on a frame reaches the positions after the verdict of
