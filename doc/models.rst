@@ -160,8 +160,8 @@ Findings
      - The replay is pending on its own open frame.
      - ``fault_replay_committed`` in the model; both copies failing, B a few
        cycles after A, in the top-level tests.
-   * - A queued verdict whose replays leave ahead of it is applied after
-       them, so a number is applied twice.
+   * - A queued verdict that sends its replays ahead of its rollback lets a
+       replay reach the positions while the failed copy still counts.
      - The rollback goes ahead of the replays it causes.
      - ``fault_replay_first`` in the parking model.
    * - A line that parks a number it already holds a copy of replays it
@@ -170,11 +170,16 @@ Findings
      - ``fault_park_own`` in the parking model.
    * - A line's verdict that waits in the deferred queue behind the other
        line's rollback and replays reaches the positions after the first
-       fill of the line's next frame, when that fill follows the verdict by 3
-       merge cycles or fewer.
+       fill of the line's next frame, when that fill follows the verdict
+       closely. When both lines fail in consecutive cycles, the first
+       failure's replays need as many cycles without a record as there are
+       copies, so the gap from a verdict to the line's next record must
+       exceed the parked copies per line.
      - Open. The specification gives no frame spacing for the per-line order.
-       With two or three parked copies per line (three frames per line, a
-       span of three for three copies) the order holds from 4 cycles on,
-       and the frame format gives 8. Eight copies per line are not covered.
-     - The parking model with a gap of 3 cycles from a verdict to the line's
-       next record.
+       The frame format gives 9 cycles at the ports, one more than the 8
+       copies per line, which the model does not reach.
+     - The parking model with shorter gaps. With two copies per line (three
+       frames per line) the order fails at a gap of 3 cycles and holds at 4.
+       With three copies (a span of three, three frames per line) it holds
+       at 4. With four copies (a span of four, two frames per line) it fails
+       at 4.
