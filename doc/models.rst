@@ -182,4 +182,4 @@ Findings
        frames per line) the order fails at a gap of 3 cycles and holds at 4.
        With three copies (a span of three, three frames per line) it holds
        at 4. With four copies (a span of four, two frames per line) it fails
-       at 4.
+       at 4 and holds at 5.
