@@ -62,6 +62,7 @@ test: $(UNIT_TESTS) tb-regress
 -include dv/unit/ctrl/ctrl.mk
 -include dv/tb.mk
 -include tools/synth.mk
+-include tools/gate.mk
 -include formal/formal.mk
 -include mutants/mutants.mk
 -include coverage/coverage.mk
