@@ -1,7 +1,8 @@
-module btw_gate_reset_tb;
+module btw_gate_reset_tb #(
+    parameter int ResetCycles = 8,
+    parameter int CheckCycles = 2000
+);
   localparam time HalfPeriod = 1280ps;
-  localparam int ResetCycles = 8;
-  localparam int CheckCycles = 2000;
   localparam int ReportLimit = 20;
 
   logic        clk = 1'b0;
