@@ -1,8 +1,10 @@
+`timescale 1ns / 1ps
+
 module btw_gate_reset_tb #(
     parameter int ResetCycles = 8,
-    parameter int CheckCycles = 2000
+    parameter int CheckCycles = 25000
 );
-  localparam time HalfPeriod = 1280ps;
+  localparam realtime HalfPeriod = 1.28ns;
   localparam int ReportLimit = 20;
 
   logic        clk = 1'b0;
