@@ -4,6 +4,7 @@ GATE_DIR = $(BUILD_DIR)/gate
 GATE_SYNTH_NETLIST = $(BUILD_DIR)/synth/btw_top.v
 GATE_NETLIST = $(GATE_DIR)/btw_top_netlist.v
 GATE_TEST ?= smoke
+GATE_RESET_CYCLES ?= 8
 GATE_THREADS ?= 4
 GATE_TIMEOUT ?= 3600
 
@@ -51,4 +52,4 @@ gate: check-gate $(GATE_NETLIST)
 
 gate-reset: check-gate $(GATE_NETLIST)
 	$(call gate_check,$(GATE_SIM) dv/gate/btw_gate_top.sv dv/gate/btw_gate_reset_tb.sv \
-		--top btw_gate_reset_tb,$(GATE_DIR)/reset.log,gate-reset)
+		--top btw_gate_reset_tb $(call SIM_TOP_PARAM,ResetCycles=$(GATE_RESET_CYCLES)),$(GATE_DIR)/reset.log,gate-reset)
