@@ -316,12 +316,15 @@ The host enables a session with its first expected number, which becomes E
 state (as does ``SESSION_ENABLE`` on an enabled session), and
 ``SESSION_DISABLE`` disables it. Session commands raise no gap events. A record of a disabled session is
 dropped and counted (``WIN_DISABLED``). A session command clears the session's
-bitmap and marks. Fills that were already issued keep their verdict handling in
-the positions (commit or roll back), but the window no longer tracks them.
+bitmap, marks and parked copies. Fills that were already issued, and replays
+already decided, keep their verdict handling in the positions (commit or roll
+back), but the window no longer tracks them.
 
 Each line has at most one open frame, the frame whose records have been issued
 and whose verdict has not. Its pending set is the accepted numbers of that
-frame. Each line also has up to 8 parked copies.
+frame. Each line also has up to 8 parked copies. A parked copy is a record that
+arrived while its number was pending on the other line. It keeps the record's
+fields for a replay, and its own frame is the frame in which it arrived.
 
 Classification
 ~~~~~~~~~~~~~~
@@ -369,10 +372,28 @@ positions, and their numbers become unseen again, except where the other line
 holds a parked copy. Such a copy is replayed as a new fill with a fresh option
 lookup. The replay is pending on the other line's open frame when that copy's
 own frame is still open, and committed when that frame's verdict has already
-passed (good). A parked copy whose own frame fails is discarded. Parked copies
-on line L of numbers pending on the other line stay parked after L's good
-verdict and are discarded after L's failed verdict. ``WIN_REPLAYED`` counts
-replays.
+passed (good). A parked copy whose own frame fails is discarded. A copy parked
+on line L stays parked after the good verdict of its own frame, and it still
+stays parked when a later frame of line L fails.
+
+A committed replay raises H to its number when that is higher, and E advances
+over it at once, so a failed verdict can move E. A replay that is pending on
+the other line's frame raises that line's provisional mark. The failed verdict
+reopens a hole when a number of its frame that no replay keeps lies below H as
+H stood before the verdict.
+
+A replay is a fill like an accepted record. It is looked up again, so it uses
+the option entry as it stands then, and a rejected replay raises its own
+``RECORD_REJECTED`` event with the line of the copy. ``WIN_REPLAYED`` counts
+each replay when it is issued to the positions, and ``WIN_ACCEPTED`` does not
+count replays. The replays of one failed verdict follow its rollback, one in
+each cycle in which no record holds the merge slot. A copy keeps its place
+among its line's 8 until its replay has been issued.
+
+A verdict never waits for a free cycle. In a cycle in which a record holds
+the merge slot, the verdict travels with that record's fill, or goes alone
+when the record is not accepted. Only replays wait for cycles without a
+record. The resulting order at the positions is given under Op order.
 
 A number is never applied twice. A number with at least one intact copy is
 applied exactly once, unless the gap timer declared it lost first, and a number
@@ -397,9 +418,12 @@ on.
 
 When the record that fills a session's last hole arrives, the inhibit clears at
 most 4 cycles after the MAC beat that completed that record's quantity (unless
-another session still holds it). An order held by the gap then starts, and its
-first egress beat has ``tvalid`` at most 6 cycles after that MAC beat, when the
-egress is idle. The inhibit never clears while a hole remains.
+another session still holds it). An order held by the gap that is at the head of
+the queue when the inhibit clears then starts, and its first egress beat has
+``tvalid`` at most 6 cycles after that MAC beat, when the egress is idle. Each
+withdrawn order ahead of it (in the slim build, each voided one) delays its
+start by one cycle, and the read of its own order word as it moves up to the
+head adds one more. The inhibit never clears while a hole remains.
 
 The gap timer (``GAP_TIMER``, in cycles, zero meaning that it never expires)
 starts when a session has an unseen number below H. It latches H as its mark
@@ -533,11 +557,17 @@ Op order
 When several ops want the same cycle, the order is: fill (live or replayed),
 commit or abort, start, undo, host op. The window sends
 replays only in cycles without a live fill, so fills have a fixed latency and
-are never delayed. The window's fills, replays and verdict actions reach the
+are never delayed. The window's replays and verdict actions reach the
 positions in the order in which the window decided them. A failed frame's
 rollback goes ahead of the replays that its failure causes, so a replayed fill
 is never applied before the failed copy is marked failed, and a frame's own
-verdict never overtakes a replay that is pending on it. Between a rollback and
+verdict never overtakes a replay that is pending on it. A line's verdict
+reaches the positions before the first fill of that line's next frame, because
+the undo log releases or fails every pending entry of the line on a verdict. A
+verdict can travel with a fill, and is then applied before that fill. A live
+fill may pass replays that wait for a free cycle, and a verdict of the other
+line queued behind them, since each line has its own undo entries. Between a
+rollback and
 its undo ops, a position can hold both the failed copy and its replay. No
 message can commit on that state, because the failed entry is in the
 dependency set of every message that was started while it was pending or
@@ -619,7 +649,7 @@ An order starts when the engine is armed, no inhibit is asserted, no message is
 in flight, the previous message's commit or abort op has been applied, its
 underlying is not waiting for an abort op's decision, and no other order is
 ahead of it. Orders start in the order in which their underlyings were first
-queued.
+queued, except after a queue word is lost (see Errors in the queue).
 
 Default build (coalescing)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -630,11 +660,6 @@ keeps its place in the queue while its order is replaced. When a withdrawn
 order comes back before its old place has reached the head of the queue, it
 may keep that place or go to the tail, so the start order between it and the
 orders queued after it is free.
-
-A single-bit error in an unstarted order or in the queue of underlyings is
-corrected and counted (``ECC_ORD_CORR``). An uncorrectable order word drops
-that order (``ECC_ORD_UNCORR``), and the next decision for its underlying
-queues it again.
 
 Decisions that were taken before an order started still count the old in-flight
 units, so decisions for the started underlying that were taken before its start
@@ -665,6 +690,30 @@ beat must stay stable until it is accepted, and it commits.
 then evaluates every underlying, 0 to 1,023, as host ops. It completes when
 the last evaluation has been issued, and it is rejected when ``TPL_LENGTH`` is
 below 9. A kill during an ``ARM`` stops its remaining evaluations.
+
+Errors in the queue
+~~~~~~~~~~~~~~~~~~~
+
+Unstarted orders and the queue of underlyings are stored with single-error
+correction and double-error detection. A single-bit error in either is
+corrected and counted (``ECC_ORD_CORR``).
+
+An uncorrectable order word is counted (``ECC_ORD_UNCORR``) and drops that
+order when its underlying reaches the head of the queue. No start is issued
+for it. In the default build the next decision for the underlying queues it
+again. In the slim build an evaluation is issued in its place, as for a voided
+order.
+
+An uncorrectable word in the queue of underlyings is counted
+(``ECC_ORD_UNCORR``) and raises a ``QUEUE_REBUILD`` event. The queue is then
+rebuilt. The underlying at its head keeps its place, and every other
+underlying with an unstarted order (in the slim build also one with a voided
+order) is queued again behind it in ascending index order. The rebuild sweeps
+the 1,024 underlyings in index order, one in each cycle without a decision,
+so it takes at least 1,024 cycles. An underlying that is queued for the first
+time while the sweep runs may start before or after those that are queued
+again, and a further uncorrectable word during the sweep starts the rebuild
+over. A kill ends the rebuild, since it drops every unstarted order.
 
 Order messages
 --------------
@@ -1050,6 +1099,10 @@ word 1.
      - ``OPT_INDEX_LOST``
      - 13:0 option id
      - zero
+   * - 0x07
+     - ``QUEUE_REBUILD``
+     - zero
+     - zero
    * - 0x10
      - ``GAP_OPEN``
      - 18:16 session
@@ -1078,9 +1131,17 @@ critical event is accepted while fewer than 64 are queued, so 16 entries are
 kept for critical events. When even those are full, the event is lost,
 ``STATUS.evq_overflow`` is set and all hedging is inhibited until the host
 clears that bit. Events are queued in arrival order, and events from different
-units in one cycle in a fixed order (window, positions, lot table, egress). The
+units in one cycle in a fixed order (window, positions, lot table, egress, order queue). The
 data path never waits for the host. A pop in the same cycle as an arriving
 event takes effect after that event's admission check.
+
+The two oldest queued events are held in flops, and an event is written to the
+event queue RAM only while two or more older events are queued. Each event
+read from the RAM is checked once, as it moves up to the flops. A single-bit
+error is corrected and counted (``ECC_EVQ_CORR``). An uncorrectable word counts
+``ECC_EVQ_UNCORR`` and keeps its place in the queue, and its words are
+delivered as decoded, so the host must treat that event as unreliable. It has
+no other effect.
 
 Testbench access to the memories
 --------------------------------
@@ -1134,3 +1195,9 @@ kept in flops (``g_flop.mem``).
 
 Within a code word, the data bits are the low bits (the fields of the entry in
 declaration order, the first field highest) and the check bits are above them.
+The unstarted-order word holds a 73-bit code word (65 data and 8 check bits)
+and the order queue word a 15-bit code word (a 10-bit underlying and 5 check
+bits). Their bits above the code word are written as zero and never read, so a
+flip there has no effect and is not counted. The event queue's 144-bit word
+holds two 72-bit code words. Bits 71:0 protect
+event words w1 and w0 (w0 lowest), and bits 143:72 protect w3 and w2.

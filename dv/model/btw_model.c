@@ -351,6 +351,18 @@ void btw_model_fault(int array, int index, int part, int flips) {
   }
 }
 
+/* the model keeps no copy of the order queue and event queue RAMs, so a test that flips bits
+   there names the detections it expects */
+void btw_model_ecc_expect(int counter, int count) {
+  if (counter >= (int)BTW_CNT_ECC_OPT_CORR && counter <= (int)BTW_CNT_ECC_EVQ_UNCORR) m.counter[counter] += (uint32_t)count;
+}
+
+/* an uncorrectable word in the queue of underlyings, met by the order queue */
+void btw_model_queue_lost(void) {
+  m.counter[BTW_CNT_ECC_ORD_UNCORR]++;
+  raise_event(evt_w0(BTW_EVT_QUEUE_REBUILD, 0), 0, 0, 0, 0xFFFFFFFFu);
+}
+
 /* a full scrub pass corrects and counts every single-bit error of the option table */
 void btw_model_scrub_pass(void) {
   for (int i = 0; i < NUM_OPTIONS; i++) {
@@ -681,6 +693,8 @@ static void verdict_token(int line, int handle, int good) {
   int slot = f->slot;
   session_t *s = &m.ses[slot];
   int reopened = 0;
+  int had_mark = s->has_mark;
+  uint64_t mark_before = s->mark;
 
   for (int i = 0; i < DEP_RING; i++)
     if (m.dep[i].verdict < 0 && m.dep[i].line == line && m.dep[i].handle == handle && m.dep[i].merge > 0)
@@ -721,7 +735,8 @@ static void verdict_token(int line, int handle, int good) {
       *map_at(s, seq) = SLOT_UNSEEN;
       int p = parked_index(other, slot, seq);
       if (p < 0) {
-        if (s->has_mark && seq < s->mark) reopened = 1;
+        /* a reopened hole lies below the committed mark as it stood before the verdict */
+        if (had_mark && seq < mark_before) reopened = 1;
         continue;
       }
       parked_t copy = m.park[other][p];

@@ -9,6 +9,12 @@ typedef struct {
   bit     order;
 } btw_tb_fill_t;
 
+// a record after which the model's gap inhibit dropped
+typedef struct {
+  longint beat_cycle;
+  longint merge_cycle;
+} btw_tb_close_t;
+
 class btw_tb_env;
   virtual btw_tb_ctl_if ctl;
   virtual btw_tb_mem_if mem;
@@ -43,6 +49,7 @@ class btw_tb_env;
   longint               last_record_beat  [2];
   longint               inhibit_seen           = -1;
   int                   messages_for[int];
+  btw_tb_close_t        gap_closes        [$];
 
   function new(virtual btw_tb_ctl_if ctl, virtual btw_tb_axis_if rxa, virtual btw_tb_axis_if rxb,
                virtual btw_tb_axis_if tx, virtual btw_tb_axil_if axil, longint unsigned seed,
@@ -290,10 +297,17 @@ class btw_tb_env;
 
   function void merge_token(btw_tb_token_t token);
     int info;
+    bit record;
+    bit gap_before;
     if (token.generation != generation) return;
-    if (token.token < btw_model_rx_tokens(token.handle) - 1)
-      last_record_beat[token.line] = token.beat_cycle;
+    record = token.token < btw_model_rx_tokens(token.handle) - 1;
+    if (record) last_record_beat[token.line] = token.beat_cycle;
+    btw_model_tick(token.cycle);
+    gap_before = btw_model_gap_inhibit() != 0;
     info = btw_model_merge(token.handle, token.token, token.cycle);
+    if (record && gap_before && btw_model_gap_inhibit() == 0)
+      gap_closes.push_back('{beat_cycle: token.beat_cycle, merge_cycle: token.cycle});
+    if (gap_closes.size() > 256) void'(gap_closes.pop_front());
     if (info >= 0) begin
       btw_tb_fill_t f;
       f.beat_cycle = token.beat_cycle;
@@ -572,6 +586,79 @@ class btw_tb_env;
         check(btw_model_decide_now(und, sell, lots, qty) == 0, $sformatf(
               "underlying %0d still has an order (%0d lots) at quiescence", und, lots));
     end
+  endtask
+
+  // every position as the host reads it, one POS_READ after the other; the next argument is
+  // written while the results of the previous read are fetched
+  task check_positions();
+    int unsigned pending;
+    int unsigned done;
+    int unsigned target;
+    int unsigned got[5];
+    int unsigned want[5];
+    int resp;
+    int expected;
+    bit same;
+    int mismatches = 0;
+
+    wait_quiet(20);
+    for (int i = 0; i < 1000; i++) begin
+      host.read(BTW_CMD_PENDING, pending, resp);
+      if (pending == 0) break;
+    end
+    check(pending == 0, "position sweep: command queue empty");
+    host.read(BTW_CMD_DONE, target, resp);
+    host.write(BTW_CMD_ARG0, 0, resp);
+    check(resp == btw_model_reg_write(BTW_CMD_ARG0, 0), "position sweep: CMD_ARG0 write");
+    for (int und = 0; und < 1024; und++) begin
+      host.write_now(BTW_CMD_OP, BTW_OP_POS_READ, resp);
+      check(resp == btw_model_reg_write(BTW_CMD_OP, BTW_OP_POS_READ), $sformatf(
+            "position sweep: POS_READ doorbell for underlying %0d", und));
+      done = target;
+      target++;
+      for (int i = 0; i < 1000 && done != target; i++) host.read_now(BTW_CMD_DONE, done, resp);
+      if (done != target) begin
+        check(0, $sformatf("position sweep: POS_READ of underlying %0d did not complete", und));
+        return;
+      end
+      for (int i = 0; i < 5; i++) begin
+        void'(btw_model_reg_read(BTW_RESULT0 + 4 * i, expected));
+        want[i] = btw_tb_uint_t'(expected);
+      end
+      fork
+        for (int i = 0; i < 5; i++) host.read_now(BTW_RESULT0 + 4 * i, got[i], resp);
+        if (und < 1023) begin
+          int write_resp;
+          host.write_now(BTW_CMD_ARG0, und + 1, write_resp);
+          check(write_resp == btw_model_reg_write(BTW_CMD_ARG0, und + 1),
+                "position sweep: CMD_ARG0 write");
+        end
+      join
+      same = 1'b1;
+      foreach (got[i]) if (got[i] != want[i]) same = 1'b0;
+      if (!same) begin
+        mismatches++;
+        check(0, $sformatf(
+              "position %0d: R 0x%08x%08x N 0x%08x%08x frozen %0d, model R 0x%08x%08x N 0x%08x%08x frozen %0d",
+              und,
+              got[1],
+              got[0],
+              got[3],
+              got[2],
+              got[4],
+              want[1],
+              want[0],
+              want[3],
+              want[2],
+              want[4]
+              ));
+      end
+    end
+    check(mismatches == 0, $sformatf("%0d of 1024 positions differ from the model", mismatches));
+
+    // errors that the sweep met in position and lot words
+    for (int i = BTW_CNT_ECC_POS_CORR; i <= BTW_CNT_ECC_LOT_UNCORR; i++)
+      reg_check(BTW_COUNTER0 + 4 * i);
   endtask
 
   function int messages_of(int und);
