@@ -31,4 +31,26 @@ interface btw_tb_mem_if;
   function automatic void lot_flip(int word, int bit_index);
     refuse("lot_flip");
   endfunction
+
+  function automatic void order_flip(int und, int bit_index);
+    refuse("order_flip");
+  endfunction
+
+  function automatic logic [15:0] fifo_word(int slot);
+    refuse("fifo_word");
+    return 'x;
+  endfunction
+
+  function automatic void fifo_flip(int slot, int bit_index);
+    refuse("fifo_flip");
+  endfunction
+
+  function automatic logic [143:0] event_word(int address);
+    refuse("event_word");
+    return 'x;
+  endfunction
+
+  function automatic void event_flip(int address, int bit_index);
+    refuse("event_flip");
+  endfunction
 endinterface
