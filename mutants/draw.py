@@ -162,7 +162,8 @@ def main():
         with open(args.table, newline="") as handle:
             rows = list(csv.DictReader(handle))
     taken = {f"{row['file']}:{row['line']}" for row in rows}
-    live = [row for row in rows if row["status"] not in DROPPED]
+    # a draw counts only its own files' rows, so each unit keeps its own share
+    live = [row for row in rows if row["status"] not in DROPPED and row["file"] in args.files]
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
 
     # Rows already drawn stay, and new ones come from further down the same
@@ -170,8 +171,9 @@ def main():
     control, datapath = candidates(sorted(args.files))
     control_keys = {key for key, _, _ in control}
     live_control = sum(1 for row in live if f"{row['file']}:{row['line']}" in control_keys)
-    shares = [("control", control, args.count // 2 - live_control),
-              ("datapath", datapath, args.count - args.count // 2 - (len(live) - live_control))]
+    control_count = (args.count + 1) // 2
+    shares = [("control", control, control_count - live_control),
+              ("datapath", datapath, args.count - control_count - (len(live) - live_control))]
     for label, pool, share in shares:
         by_key = {key: (text, faults) for key, text, faults in pool}
         for key in shuffled(sorted(by_key), args.seed, label):

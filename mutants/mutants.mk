@@ -16,17 +16,62 @@ mutants_tests := \
 	rtl/units/btw_lot_=unit-lot_round \
 	rtl/units/btw_hedge_q=unit-orders \
 	rtl/units/btw_tx_=unit-orders \
-	rtl/units/btw_rx_parse=unit-rx_parse
+	rtl/units/btw_rx_parse=unit-rx_parse \
+	rtl/units/btw_ctrl=unit-ctrl \
+	rtl/units/btw_seq_win=unit-seq_win \
+	rtl/units/btw_win_=unit-seq_win
+
+# Each draw keeps its own files and row count, so a later draw adds rows and
+# never moves one. The first draw put 30 rows on 1,027 candidate lines (lines
+# that some operator changes), and later draws give a unit the same 30 rows
+# per 1,027 of its candidate lines, rounded to the nearest row.
+mutants_draws := first ctrl
+
+mutants_draw_first_count := 30
+mutants_draw_first_files := \
+	rtl/common/btw_fifo.sv \
+	rtl/common/btw_ram_1r1w.sv \
+	rtl/common/btw_ram_sp.sv \
+	rtl/common/btw_secded_dec.sv \
+	rtl/common/btw_secded_enc.sv \
+	rtl/units/btw_hedge_q.sv \
+	rtl/units/btw_lot_decide.sv \
+	rtl/units/btw_lot_divide.sv \
+	rtl/units/btw_lot_events.sv \
+	rtl/units/btw_lot_round.sv \
+	rtl/units/btw_lot_table.sv \
+	rtl/units/btw_opt_tbl.sv \
+	rtl/units/btw_pos_events.sv \
+	rtl/units/btw_pos_mac.sv \
+	rtl/units/btw_pos_pipe.sv \
+	rtl/units/btw_pos_undo.sv \
+	rtl/units/btw_rx_parse.sv \
+	rtl/units/btw_tx_build.sv \
+	rtl/units/btw_tx_layout.sv
+
+# 443 candidate lines
+mutants_draw_ctrl_count := 13
+mutants_draw_ctrl_files := \
+	rtl/units/btw_ctrl.sv \
+	rtl/units/btw_ctrl_axil.sv \
+	rtl/units/btw_ctrl_cmdq.sv \
+	rtl/units/btw_ctrl_counters.sv \
+	rtl/units/btw_ctrl_evq.sv \
+	rtl/units/btw_ctrl_exec.sv \
+	rtl/units/btw_ctrl_regs.sv
 
 .PHONY: mutants mutants-draw
 
-# every row must be killed by its test, apart from at most two waived rows
+# every row must be killed by its test, apart from at most two waived rows;
+# MUTANT_IDS runs only the rows named
 mutants:
 	cd $(mutants_root) && $(PYTHON) mutants/run.py --table mutants/table.csv \
-		--build $(mutants_build) --jobs $(MUTANT_JOBS)
+		--build $(mutants_build) --jobs $(MUTANT_JOBS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+
+mutants_draw_command = $(PYTHON) mutants/draw.py --table mutants/table.csv --seed 1 \
+	--count $(mutants_draw_$(1)_count) $(addprefix --test ,$(mutants_tests)) \
+	$(mutants_draw_$(1)_files)
 
 # adds rows to the table and never moves one; commit the table before running new rows
 mutants-draw:
-	cd $(mutants_root) && $(PYTHON) mutants/draw.py --table mutants/table.csv --seed 1 \
-		--count 30 $(addprefix --test ,$(mutants_tests)) \
-		$$(git ls-files 'rtl/units/*.sv' 'rtl/common/*.sv')
+	cd $(mutants_root) $(foreach draw,$(mutants_draws),&& $(call mutants_draw_command,$(draw)))
