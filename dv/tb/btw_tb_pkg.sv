@@ -207,5 +207,6 @@ package btw_tb_pkg;
   `include "btw_tb_feed_tests.svh"
   `include "btw_tb_rule_tests.svh"
   `include "btw_tb_mem_tests.svh"
+  `include "btw_tb_cover_tests.svh"
 
 endpackage

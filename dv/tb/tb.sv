@@ -15,6 +15,7 @@ module tb #(
   btw_tb_axis_if tx (.clk(clk));
   btw_tb_axil_if axil (.clk(clk));
   btw_tb_mem_if mem ();
+  btw_tb_cover u_cover ();
 
   btw_top #(
       .LineBEnable(LineBEnable),
@@ -61,7 +62,7 @@ module tb #(
   );
 
   btw_tb_env env;
-  btw_tb_suite tests;
+  btw_tb_cover_tests tests;
 
   // no transfer while in reset and in the first cycle after it
   logic rst_q = 1'b0;
