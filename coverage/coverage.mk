@@ -71,6 +71,11 @@ endef
 $(foreach test,$(TB_REGRESS_TESTS_default),$(eval $(call coverage_top_runs,default,$(test))))
 $(foreach test,$(TB_REGRESS_TESTS_slim),$(eval $(call coverage_top_runs,slim,$(test))))
 
+# top-level tests that reach cover points the regression does not
+coverage_top_tests := stale
+$(foreach build,default slim,$(foreach test,$(coverage_top_tests),\
+	$(eval $(call coverage_top_runs,$(build),$(test)))))
+
 # units of the report, by file name
 coverage_units := \
 	common=rtl/common/ \
@@ -93,7 +98,8 @@ coverage: $(coverage_runs:%=coverage-run-%)
 		$(coverage_build)/merged.dat > /dev/null
 	cd $(coverage_root) && $(PYTHON) coverage/report.py --data $(coverage_build)/merged.dat \
 		--files rtl/btw.f $(addprefix --unit ,$(coverage_units)) \
-		--compiled $(wildcard $(coverage_build)/*/*__ver.d) > $(coverage_build)/report.txt; \
+		--compiled $(wildcard $(coverage_build)/*/*__ver.d) --plan doc/test_plan.rst \
+		--unmet coverage/unmet.txt > $(coverage_build)/report.txt; \
 		status=$$?; cat $(coverage_build)/report.txt; exit $$status
 
 $(coverage_models:%=coverage-model-%): coverage-model-%:

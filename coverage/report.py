@@ -35,6 +35,60 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def plan_points(path):
+    """Names in the first column of the test plan's cover point table."""
+    with open(path) as handle:
+        text = handle.read()
+    section = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n|\Z)", text,
+                        re.MULTILINE | re.DOTALL)
+    if not section:
+        sys.exit(f"report.py: {path} has no Cover points section")
+    return re.findall(r"^   \* - ``(\w+)``", section.group(1), re.MULTILINE)
+
+
+def unmet_points(path):
+    reasons = {}
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if not text.strip() or text.startswith("#"):
+                continue
+            fields = text.split(None, 1)
+            if len(fields) < 2:
+                sys.exit(f"report.py: {path}:{number}: a cover point without a reason")
+            reasons[fields[0]] = fields[1].strip()
+    return reasons
+
+
+def cover_points(covers, plan, unmet):
+    failures = []
+    reasons = unmet_points(unmet) if unmet else {}
+    planned = plan_points(plan) if plan else sorted(covers)
+    if not planned:
+        failures.append("no cover point in the test plan")
+    if not covers:
+        failures.append("no cover point in the coverage data")
+    for name in sorted(set(covers) - set(planned)):
+        failures.append(f"cover point {name} is not in the test plan")
+    for name in sorted(set(reasons) - set(planned)):
+        failures.append(f"unmet cover point {name} is not in the test plan")
+    hit = sum(1 for name in planned if covers.get(name, 0) > 0)
+    print(f"cover points: {hit} of {len(planned)} hit")
+    for name in planned:
+        count = covers.get(name)
+        if count is None:
+            failures.append(f"cover point {name} is in no compiled test")
+            print(f"  {name:28s} missing")
+        elif count > 0:
+            note = "  (listed as unmet)" if name in reasons else ""
+            print(f"  {name:28s} {count:9d}{note}")
+        elif name in reasons:
+            print(f"  {name:28s} {count:9d}  unmet: {reasons[name]}")
+        else:
+            failures.append(f"cover point {name} never hit")
+            print(f"  {name:28s} {count:9d}  never hit")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", required=True)
@@ -43,6 +97,8 @@ def main():
     parser.add_argument("--compiled", nargs="*", default=[],
                         help="Verilator dependency files that list the sources of each model")
     parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--plan", help="test plan whose cover point table names every cover point")
+    parser.add_argument("--unmet", help="cover points known to be unmet, each with its reason")
     args = parser.parse_args()
 
     counts = points(args.data)
@@ -61,7 +117,7 @@ def main():
         if kind == "branch":
             branches[name][(line, column, comment)] = count > 0
         if kind not in ("line", "branch", "toggle"):
-            covers[(name, line, comment)] = count
+            covers[comment] = covers.get(comment, 0) + count
 
     # a shipped file that no test compiled counts as wholly missed
     compiled = set()
@@ -110,11 +166,7 @@ def main():
             print(f"missed in {name}: lines {' '.join(map(str, missed)) or '-'}; "
                   f"branches {' '.join(arms) or '-'}")
 
-    hit_covers = sum(1 for count in covers.values() if count > 0)
-    print(f"cover points: {hit_covers} of {len(covers)} hit")
-    for (name, line, comment), count in sorted(covers.items()):
-        if count == 0:
-            print(f"  never hit: {name}:{line} {comment}")
+    failures += cover_points(covers, args.plan, args.unmet)
 
     if failures:
         print("coverage below target:\n  " + "\n  ".join(failures))

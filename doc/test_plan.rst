@@ -1,0 +1,237 @@
+Test plan
+=========
+
+Bytownite-T2T is verified at two levels. Each unit has its own testbench in
+``dv/unit``, run by a ``make unit-*`` target. The top-level testbench in
+``dv/tb`` drives both feed lines, the egress and the host port of the whole
+block and checks every message, register, counter and event against the C
+reference model. A top-level test is selected with ``+test=NAME`` and runs in
+both builds and in both simulators. Formal proofs, mutants and line and branch
+coverage complete the sign-off checks.
+
+Features
+--------
+
+The table gives the tests that exercise each feature. Every top-level test
+also reads back the counters, the session states and the event queue at its
+end and compares them with the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Feature
+     - Unit test
+     - Top-level tests
+   * - Ethernet with an optional 802.1Q tag, IPv4 header and checksum, UDP,
+       session match and the header drop counters
+     - ``unit-rx_parse``
+     - ``rx_faults``, ``reset_cut``, ``stress``
+   * - Records issued at their byte lane before the verdict, and the three
+       verdict failure causes
+     - ``unit-rx_parse``
+     - ``smoke``, ``last_beat``, ``late_fail``, ``random_a``
+   * - Sequence window: duplicates, gaps and the early clear of the inhibit,
+       the gap timer, stale sessions, session commands
+     - ``unit-seq_win``
+     - ``gap``, ``stale``, ``backtoback``, ``stress``
+   * - Parking a copy pending on the other line, and its replay
+     - none yet
+     - ``dup_b``, ``both_fail``, ``random_ab``
+   * - Option table with separately protected words, scrubber, host writes
+       racing a lookup
+     - ``unit-pos_mac``
+     - ``opt_race``, ``bitflip``
+   * - Position multiply, forwarding, overflow freezes, undo log and rollback
+     - ``unit-pos_mac``
+     - ``rollback``, ``freeze``, ``late_fail``
+   * - Lot rounding in the three modes, order cap and position cap
+     - ``unit-lot_round``
+     - ``rounding``, ``random_a``
+   * - Coalescing order queue, voided orders, client order ids
+     - ``unit-orders``
+     - ``void``, ``random_a``, ``stress``
+   * - Message builder with four fields in either byte order, held last
+       beat, abort beat
+     - ``unit-orders``
+     - ``smoke``, ``random_a``, ``kill``, ``kill_last``, ``late_fail``
+   * - SECDED, RAM wrappers and the FIFO
+     - ``unit-common``
+     - ``bitflip``
+   * - Host registers, command queue, counters, event queue with its
+       critical reserve
+     - ``unit-ctrl``
+     - ``id``, ``evq``, ``freeze``
+   * - Reset in mid-traffic, kill and arm
+     - ``unit-ctrl``
+     - ``reset``, ``reset_cut``, ``kill``, ``kill_last``
+
+The window does not yet park a copy that is pending on the other line, so
+``dup_b``, ``both_fail`` and ``random_ab`` fail in the default build and are
+listed as known issues.
+
+Cover points
+------------
+
+The cover points are cover properties of the top-level testbench
+(``dv/tb/btw_tb_cover.sv``). They observe the ports, the counter increments
+that the host reads, the session states, the reference model and, where no
+port shows a choice, the signal in the design that makes it. A line's frame
+is taken as open from its first record to its verdict, which is the order in
+which the window sees them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - Cover point
+     - Observes
+     - Test
+   * - ``record_lane_2_line_a``
+     - a record issued on line A from an untagged frame, so its first byte is
+       in lane 2
+     - ``smoke``
+   * - ``record_lane_6_line_a``
+     - a record issued on line A from a tagged frame, lane 6
+     - ``last_beat``
+   * - ``record_lane_2_line_b``
+     - a record issued on line B, lane 2
+     - ``gap``
+   * - ``record_lane_6_line_b``
+     - a record issued on line B, lane 6
+     - ``stress``
+   * - ``datagram_1_record``
+     - a frame with a good verdict whose record count is 1
+     - ``smoke``
+   * - ``datagram_2_records``
+     - the same with 2 records
+     - ``stress``
+   * - ``datagram_3_records``
+     - the same with 3 records
+     - ``stress``
+   * - ``datagram_4_records``
+     - the same with 4 records
+     - ``stress``
+   * - ``datagram_5_records``
+     - the same with 5 records
+     - ``stress``
+   * - ``datagram_6_records``
+     - the same with 6 records
+     - ``stress``
+   * - ``datagram_7_records``
+     - the same with 7 records
+     - ``stress``
+   * - ``datagram_8_records``
+     - the same with 8 records
+     - ``late_fail``
+   * - ``verdict_mac_error``
+     - an ``RX_VRD_MAC_ERR`` increment on either line
+     - ``random_a``
+   * - ``verdict_length``
+     - an ``RX_VRD_LEN`` increment on either line
+     - ``random_a``
+   * - ``verdict_udp_checksum``
+     - an ``RX_VRD_UDP_CSUM`` increment on either line
+     - ``random_a``
+   * - ``duplicate_line_a``
+     - a ``WIN_DUPLICATE`` increment for a record of line A
+     - ``stale``
+   * - ``duplicate_line_b``
+     - a ``WIN_DUPLICATE`` increment for a record of line B
+     - ``gap``
+   * - ``copy_parked``
+     - a ``WIN_PARKED`` increment
+     - ``dup_b``
+   * - ``replay_pending``
+     - a ``WIN_REPLAYED`` increment after a failed verdict that found the
+       other line's frame open
+     - ``both_fail``
+   * - ``replay_committed``
+     - a ``WIN_REPLAYED`` increment after a failed verdict that found the
+       other line's frames all verdicted
+     - ``both_fail``
+   * - ``gap_open``
+     - a session going from ``LIVE`` to ``GAP`` in ``SESSION_STATE``
+     - ``gap``
+   * - ``gap_close``
+     - a session going from ``GAP`` to ``LIVE``
+     - ``gap``
+   * - ``gap_timer_expiry``
+     - a ``WIN_LOST`` increment
+     - ``gap``
+   * - ``session_stale``
+     - a ``WIN_STALE`` increment
+     - ``stale``
+   * - ``egress_backpressure``
+     - ``tx_tvalid`` high and ``tx_tready`` low after the first beat of a
+       message has been accepted
+     - ``random_a``
+   * - ``abort_beat``
+     - an abort beat (``tlast`` and ``tuser``) that ends an open message
+     - ``late_fail``
+   * - ``kill_in_message``
+     - a kill while a message is open on the egress
+     - ``kill_last``
+   * - ``coalesce_rewrite``
+     - a decision with an order for an underlying whose order is queued and
+       not started (default build)
+     - ``stress``
+   * - ``round_zero``
+     - a decision with an order for an underlying that the reference model
+       rounds toward zero
+     - ``rounding``
+   * - ``round_nearest``
+     - the same, rounding to nearest
+     - ``rounding``
+   * - ``round_away``
+     - the same, rounding away from zero
+     - ``rounding``
+   * - ``order_cap_clip``
+     - a decision whose lots were cut to the order cap
+     - ``rounding``
+   * - ``position_cap_clip``
+     - a decision whose lots were cut by the position cap
+     - ``rounding``
+   * - ``option_single_flip``
+     - an ``ECC_OPT_CORR`` increment
+     - ``bitflip``
+   * - ``option_double_flip``
+     - an ``ECC_OPT_UNCORR`` increment
+     - ``bitflip``
+   * - ``position_single_flip``
+     - an ``ECC_POS_CORR`` increment
+     - ``bitflip``
+   * - ``position_double_flip``
+     - an ``ECC_POS_UNCORR`` increment
+     - ``bitflip``
+   * - ``lot_single_flip``
+     - an ``ECC_LOT_CORR`` increment
+     - ``bitflip``
+   * - ``lot_double_flip``
+     - an ``ECC_LOT_UNCORR`` increment
+     - ``bitflip``
+   * - ``order_single_flip``
+     - an ``ECC_ORD_CORR`` increment
+     - none at the top level
+   * - ``order_double_flip``
+     - an ``ECC_ORD_UNCORR`` increment
+     - none at the top level
+   * - ``event_single_flip``
+     - an ``ECC_EVQ_CORR`` increment
+     - none at the top level
+   * - ``event_double_flip``
+     - an ``ECC_EVQ_UNCORR`` increment
+     - none at the top level
+   * - ``event_queue_full``
+     - the event queue refusing a critical event
+     - ``evq``
+
+``make coverage`` builds the top-level testbench under Verilator with user
+coverage, runs the regression's top-level tests and ``stale`` in both builds,
+and prints every cover point with its count. It fails when a cover point is
+never hit, unless ``coverage/unmet.txt`` lists it with a reason, and when a
+cover point of the data is missing from this table or the reverse. The
+parking and replay points wait for the window to park copies. Top-level bit
+flips reach the option, position and lot RAMs only, so the order and event
+queue points are listed as unmet at this level, and those RAMs are flipped in
+``unit-orders`` and ``unit-ctrl``.
