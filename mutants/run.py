@@ -71,8 +71,8 @@ def wrapper_folder(build):
     script = os.path.join(folder, "verilator")
     with open(script, "w") as handle:
         handle.write("#!/bin/sh\n")
-        # unoptimized C++ builds in about half the time, and these tests are short
-        handle.write(f'exec "{real}" "$@" -Wno-fatal '
+        # unoptimized C++ in one file builds fastest, and these tests are short
+        handle.write(f'exec "{real}" "$@" -Wno-fatal --output-split 0 --output-split-cfuncs 0 '
                      '-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"\n')
     os.chmod(script, 0o755)
     return folder
