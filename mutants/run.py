@@ -71,8 +71,10 @@ def wrapper_folder(build):
     script = os.path.join(folder, "verilator")
     with open(script, "w") as handle:
         handle.write("#!/bin/sh\n")
-        # unoptimized C++ in one file builds fastest, and these tests are short
-        handle.write(f'exec "{real}" "$@" -Wno-fatal --output-split 0 --output-split-cfuncs 0 '
+        # Unoptimized C++ in one file builds fastest, and these tests are short.
+        # Functions stay split, because one huge function takes the compiler
+        # ten times as long.
+        handle.write(f'exec "{real}" "$@" -Wno-fatal --output-split 0 --output-split-cfuncs 4000 '
                      '-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"\n')
     os.chmod(script, 0o755)
     return folder
