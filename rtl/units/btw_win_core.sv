@@ -9,14 +9,17 @@ module btw_win_core
     input  logic            [     NumLines-1:0]                head_valid,
     input  btw_win_tok_t    [     NumLines-1:0]                head,
     output btw_win_offset_t [     NumLines-1:0]                head_offset,
-    input  logic                                               take_token,
-    input  logic                                               take_line,
+    input  btw_win_held_t   [     NumLines-1:0]                held,
     input  logic            [    SlotWidth-1:0]                lost_slot,
     input  logic            [    SlotWidth-1:0]                slot_next,
     output logic            [     NumLines-1:0]                frame_open,
     output logic            [     NumLines-1:0][SlotWidth-1:0] frame_slot,
     output logic            [  NumSessions-1:0]                lost_request,
     output btw_win_result_t                                    result,
+    output btw_win_copy_t                                      park_index,
+    output btw_win_copies_t                                    replay,
+    output btw_win_copies_t                                    replay_open,
+    input  btw_win_copies_t [     NumLines-1:0]                replay_free,
     output logic                                               gap_inhibit,
     output logic            [  NumSessions-1:0][          1:0] session_state
 );
@@ -29,9 +32,14 @@ module btw_win_core
   btw_win_frame_t [   NumLines-1:0]                 frame_d;
   logic           [   NumLines-1:0][WindowSize-1:0] pend_mask_q;
   logic           [   NumLines-1:0][WindowSize-1:0] pend_mask_d;
+  btw_win_park_t  [   NumLines-1:0]                 park_q;
+  btw_win_park_t  [   NumLines-1:0]                 park_d;
+  logic           [   NumLines-1:0][WindowSize-1:0] park_mask_q;
+  logic           [   NumLines-1:0][WindowSize-1:0] park_mask_d;
+  logic           [   NumLines-1:0][WindowSize-1:0] open_mask_q;
+  logic           [   NumLines-1:0][WindowSize-1:0] open_mask_d;
 
   logic           [NumSessions-1:0][  SeqWidth-1:0] commit_point;
-  logic           [   NumLines-1:0]                 unseen;
   logic                                             restart;
 
   logic           [  SlotWidth-1:0]                 slot;
@@ -54,7 +62,6 @@ module btw_win_core
   logic           [NumSessions-1:0]                 reason;
   logic                                             beyond_open;
   logic                                             any_reason;
-  logic           [   NumLines-1:0]                 early_line;
   logic                                             early;
 
   // token checks before the merge
@@ -66,6 +73,7 @@ module btw_win_core
 
   assign restart = op.op == MRG_SES && op.ses_kind != SES_DISABLE;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar line = 0; line < NumLines; line++) begin : g_check
     btw_win_head_check u_check (
         .record      (head_valid[line] && !head[line].is_vrd),
@@ -77,9 +85,10 @@ module btw_win_core
         .restart_slot(op.rec.slot),
         .restart_seq (op.rec.seq),
         .offset      (head_offset[line]),
-        .unseen      (unseen[line])
+        .unseen      ()
     );
   end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // the merge slot's session and the advance its predecessor made
   assign slot = op.rec.slot;
@@ -111,11 +120,20 @@ module btw_win_core
       .frame         (frame_q),
       .pend_mask     (pend_mask_q),
       .lost_range    (lost_range_q),
+      .park          (park_q),
+      .park_mask     (park_mask_q),
+      .open_mask     (open_mask_q),
       .ses_next      (ses_op_next),
       .row_next      (row_next),
       .row_write     (row_write),
       .frame_next    (frame_d),
       .pend_mask_next(pend_mask_d),
+      .park_next     (park_d),
+      .park_mask_next(park_mask_d),
+      .open_mask_next(open_mask_d),
+      .park_index    (park_index),
+      .replay        (replay),
+      .replay_open   (replay_open),
       .timer_restart (timer_restart),
       .advance       (advance),
       .result        (result)
@@ -141,55 +159,44 @@ module btw_win_core
   assign ses_sel_d   = ses_d[slot_next];
   assign row_sel_d   = row_write && slot == slot_next ? row_next : rows_q[slot_next];
 
-  // the inhibit follows the state after this op, and is released one op
-  // early when the next token fills the last hole and nothing else holds it
+  // the inhibit follows the state after this op, and is released early
+  // when a record held in a line queue fills the last hole
   assign beyond_open = frame_d[LineA].beyond || frame_d[LineB].beyond;
   assign any_reason  = |reason || beyond_open;
 
-  // each line's head is checked as if it took the merge slot next, and the
-  // merge's choice picks the answer last
-  for (genvar line = 0; line < NumLines; line++) begin : g_early
-    logic [  SlotWidth-1:0] next_slot;
-    logic                   op_blocks;
-    logic                   same_number;
-    logic [   OffWidth-1:0] next_top;
-    logic [NumSessions-1:0] others;
-
-    assign next_slot = head[line].rec.slot;
-    assign op_blocks = slot == next_slot && (op.op == MRG_SES || op.op == MRG_LOST ||
-        (op.op == MRG_VRD && op.vrd != VRD_OK));
-    assign same_number = result.accept && slot == next_slot &&
-        op.rec.seq[IdxWidth-1:0] == head[line].rec.seq[IdxWidth-1:0];
-
-    // a record accepted now may raise the mark the head is held against
-    assign next_top = span(
-        result.accept && slot == next_slot ? ses_op_next.top_end : ses_q[next_slot].top_end,
-        ses_q[next_slot].commit_point[OffWidth-1:0]
-    );
-
-    always_comb begin
-      others = reason;
-      others[next_slot] = 1'b0;
-    end
-
-    assign early_line[line] = unseen[line] && head_offset[line].off < next_top && !op_blocks &&
-        !same_number && ses_d[next_slot].enabled && !ses_d[next_slot].stale &&
-        ses_d[next_slot].holes == OffWidth'(1) && others == '0;
-  end
-
-  assign early = take_token && early_line[take_line] && !beyond_open;
+  btw_win_early u_early (
+      .op         (op),
+      .op_accept  (result.accept),
+      .ses_q      (ses_q),
+      .ses_op     (ses_op_next),
+      .rows       (rows_q),
+      .frame_q    (frame_q),
+      .frame_d    (frame_d),
+      .pend_mask_q(pend_mask_q),
+      .pend_mask_d(pend_mask_d),
+      .park_mask_q(park_mask_q),
+      .park_mask_d(park_mask_d),
+      .park_d     (park_d),
+      .held       (held),
+      .early      (early)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ses_q         <= '0;
       frame_q       <= '0;
+      park_q        <= '0;
       fwd_advance_q <= '0;
       fwd_slot_q    <= '0;
       gap_inhibit   <= 1'b0;
       session_state <= '0;
     end else begin
-      ses_q         <= ses_d;
-      frame_q       <= frame_d;
+      ses_q   <= ses_d;
+      frame_q <= frame_d;
+      park_q  <= park_d;
+      for (int x = 0; x < NumLines; x++) begin
+        park_q[x].busy <= (park_q[x].busy | (x == int'(op.line) ? '0 : replay)) & ~replay_free[x];
+      end
       fwd_advance_q <= advance;
       fwd_slot_q    <= slot;
       gap_inhibit   <= any_reason && !early;
@@ -205,6 +212,8 @@ module btw_win_core
   // bitmaps and pending masks are written whole before use
   always_ff @(posedge clk) begin
     pend_mask_q  <= pend_mask_d;
+    park_mask_q  <= park_mask_d;
+    open_mask_q  <= open_mask_d;
     lost_range_q <= lost_range;
     ses_sel_q    <= ses_sel_d;
     row_sel_q    <= row_sel_d;
