@@ -169,8 +169,8 @@ def main():
     # Rows already drawn stay, and new ones come from further down the same
     # shuffled lists, so a later draw never moves an earlier row.
     control, datapath = candidates(sorted(args.files))
-    control_keys = {key for key, _, _ in control}
-    live_control = sum(1 for row in live if f"{row['file']}:{row['line']}" in control_keys)
+    # drawn rows are classed by their own text, since their lines may have moved
+    live_control = sum(1 for row in live if CONTROL.search(re.sub(r"//.*", "", row["old"])))
     control_count = (args.count + 1) // 2
     shares = [("control", control, control_count - live_control),
               ("datapath", datapath, args.count - control_count - (len(live) - live_control))]

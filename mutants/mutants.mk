@@ -25,7 +25,7 @@ mutants_tests := \
 # never moves one. The first draw put 30 rows on 1,027 candidate lines (lines
 # that some operator changes), and later draws give a unit the same 30 rows
 # per 1,027 of its candidate lines, rounded to the nearest row.
-mutants_draws := first ctrl
+mutants_draws := first ctrl seq_win
 
 mutants_draw_first_count := 30
 mutants_draw_first_files := \
@@ -59,6 +59,23 @@ mutants_draw_ctrl_files := \
 	rtl/units/btw_ctrl_evq.sv \
 	rtl/units/btw_ctrl_exec.sv \
 	rtl/units/btw_ctrl_regs.sv
+
+# 643 candidate lines
+mutants_draw_seq_win_count := 19
+mutants_draw_seq_win_files := \
+	rtl/units/btw_seq_win.sv \
+	rtl/units/btw_win_core.sv \
+	rtl/units/btw_win_early.sv \
+	rtl/units/btw_win_evq.sv \
+	rtl/units/btw_win_ffs.sv \
+	rtl/units/btw_win_gap_timer.sv \
+	rtl/units/btw_win_head_check.sv \
+	rtl/units/btw_win_line_queue.sv \
+	rtl/units/btw_win_merge.sv \
+	rtl/units/btw_win_op.sv \
+	rtl/units/btw_win_out.sv \
+	rtl/units/btw_win_pkg.sv \
+	rtl/units/btw_win_range.sv
 
 .PHONY: mutants mutants-draw
 
