@@ -71,7 +71,7 @@ endef
 $(foreach test,$(TB_REGRESS_TESTS_default),$(eval $(call coverage_top_runs,default,$(test))))
 $(foreach test,$(TB_REGRESS_TESTS_slim),$(eval $(call coverage_top_runs,slim,$(test))))
 
-# top-level tests that reach cover points the regression does not
+# top-level tests outside the regression lists
 coverage_top_tests := stale
 $(foreach build,default slim,$(foreach test,$(coverage_top_tests),\
 	$(eval $(call coverage_top_runs,$(build),$(test)))))

@@ -34,10 +34,11 @@ end and compares them with the reference model.
    * - Sequence window: duplicates, gaps and the early clear of the inhibit,
        the gap timer, stale sessions, session commands
      - ``unit-seq_win``
-     - ``gap``, ``stale``, ``backtoback``, ``stress``
+     - ``gap``, ``resume``, ``wide_gap``, ``rollback_gap``, ``stale``,
+       ``backtoback``, ``stress``
    * - Parking a copy pending on the other line, and its replay
-     - none yet
-     - ``dup_b``, ``both_fail``, ``random_ab``
+     - ``unit-seq_win``
+     - ``dup_b``, ``both_fail``, ``fail_long``, ``same_cycle``, ``random_ab``
    * - Option table with separately protected words, scrubber, host writes
        racing a lookup
      - ``unit-pos_mac``
@@ -65,10 +66,6 @@ end and compares them with the reference model.
    * - Reset in mid-traffic, kill and arm
      - ``unit-ctrl``
      - ``reset``, ``reset_cut``, ``kill``, ``kill_last``
-
-The window does not yet park a copy that is pending on the other line, so
-``dup_b``, ``both_fail`` and ``random_ab`` fail in the default build and are
-listed as known issues.
 
 Cover points
 ------------
@@ -135,7 +132,7 @@ which the window sees them.
      - ``random_a``
    * - ``duplicate_line_a``
      - a ``WIN_DUPLICATE`` increment for a record of line A
-     - ``stale``
+     - ``dup_b``
    * - ``duplicate_line_b``
      - a ``WIN_DUPLICATE`` increment for a record of line B
      - ``gap``
@@ -161,7 +158,7 @@ which the window sees them.
      - ``gap``
    * - ``session_stale``
      - a ``WIN_STALE`` increment
-     - ``stale``
+     - ``wide_gap``
    * - ``egress_backpressure``
      - ``tx_tvalid`` high and ``tx_tready`` low after the first beat of a
        message has been accepted
@@ -230,8 +227,7 @@ which the window sees them.
 coverage, runs the regression's top-level tests and ``stale`` in both builds,
 and prints every cover point with its count. It fails when a cover point is
 never hit, unless ``coverage/unmet.txt`` lists it with a reason, and when a
-cover point of the data is missing from this table or the reverse. The
-parking and replay points wait for the window to park copies. Top-level bit
-flips reach the option, position and lot RAMs only, so the order and event
+cover point of the data is missing from this table or the reverse. Top-level
+bit flips reach the option, position and lot RAMs only, so the order and event
 queue points are listed as unmet at this level, and those RAMs are flipped in
 ``unit-orders`` and ``unit-ctrl``.
