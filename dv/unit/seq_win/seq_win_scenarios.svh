@@ -680,6 +680,29 @@ task automatic sc_declare_ahead();
   end
 endtask
 
+// A verdict queued behind replays is sent alone when it meets a record that is
+// not accepted, and never as a fill beside it. Line A's duplicates of numbers
+// already committed keep record slots busy while line B's verdict waits.
+task automatic sc_verdict_beside_duplicate();
+  int   t = 10;
+  seq_t n = 90000;
+  command(0, SES_ENABLE, 5, n);
+  void'(frame(LineA, t, 5, n, 8));
+  t += 60;
+  n += 8;
+  for (int spacing = 2; spacing <= 3; spacing++) begin
+    for (int d = 1; d <= 8; d++) begin
+      int failed_at = frame(LineA, t, 5, n, 8, 1'b0);
+      void'(frame(LineB, t + 1, 5, n, 8, 1'b1, 4, 2 + d));
+      void'(frame(LineA, failed_at + 1, 5, n - 8, 8, 1'b1, spacing));
+      t += 140;
+      n += 8;
+    end
+  end
+  run(0);
+  finish("verdict behind replays beside a duplicate record");
+endtask
+
 task automatic run_all();
   sc_in_order();
   sc_commands();
@@ -704,6 +727,7 @@ task automatic run_all();
     sc_rollback_at_close();
     sc_gap_wide();
     sc_commands_parked();
+    sc_verdict_beside_duplicate();
   end
   sc_random("random, both lines", 400, 4, 5, 4, 6, 6, 0, 1'b1);
   sc_random("random, reset in mid-traffic", 200, 3, 5, 4, 6, 6, 0, 1'b1, 700);
