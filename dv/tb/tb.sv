@@ -4,7 +4,7 @@ module tb #(
 );
   import btw_tb_pkg::*;
 
-  localparam time HalfPeriod = 1280ps;
+  localparam realtime HalfPeriod = 1.28ns;
 
   logic clk = 1'b0;
   always #(HalfPeriod) clk = ~clk;
