@@ -680,6 +680,25 @@ task automatic sc_declare_ahead();
   end
 endtask
 
+// A line's verdict queued behind the other line's rollback and its 8 replays,
+// with each next record at the earliest the ports allow: 4 cycles apart on a
+// line and 9 cycles after the line's verdict
+task automatic sc_replay_backlog();
+  int   t = 10;
+  seq_t n = 110000;
+  command(0, SES_ENABLE, 1, n);
+  for (int d = 1; d <= 4; d++) begin
+    int verdict_a = frame(LineA, t, 1, n, 8, 1'b0);
+    int verdict_b = frame(LineB, t + d, 1, n, 8);
+    void'(frame(LineA, verdict_a + 9, 1, n + 8, 8));
+    void'(frame(LineB, verdict_b + 9, 1, n + 8, 8));
+    t += 120;
+    n += 16;
+  end
+  run(0);
+  finish("verdict behind the other line's 8 replays at port spacing");
+endtask
+
 task automatic run_all();
   sc_in_order();
   sc_commands();
@@ -704,6 +723,7 @@ task automatic run_all();
     sc_rollback_at_close();
     sc_gap_wide();
     sc_commands_parked();
+    sc_replay_backlog();
   end
   sc_random("random, both lines", 400, 4, 5, 4, 6, 6, 0, 1'b1);
   sc_random("random, reset in mid-traffic", 200, 3, 5, 4, 6, 6, 0, 1'b1, 700);
