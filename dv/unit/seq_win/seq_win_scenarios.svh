@@ -703,6 +703,34 @@ task automatic sc_verdict_beside_duplicate();
   finish("verdict behind replays beside a duplicate record");
 endtask
 
+// Line A's failed verdict replays line B's copies from a passed frame and
+// from an open one. The committed replays raise H to 709 with 699 to 707
+// unseen, and the timer declares those 9 lost. The open copies above H and
+// the copies discarded earlier must not be counted against the holes.
+task automatic sc_raised_mark_hole();
+  int lost_seen = 0;
+  command(0, SES_ENABLE, 6, 699);
+  // eight copies parked on line B, discarded with their failed frame
+  void'(frame(LineA, 10, 6, 700, 8, 1'b0, 4, 40));
+  void'(frame(LineB, 12, 6, 700, 8, 1'b0));
+  // two copies whose frame passes, two in line B's open frame
+  void'(frame(LineA, 100, 6, 706, 8, 1'b0, 4, 40));
+  void'(frame(LineB, 110, 6, 708, 2));
+  void'(frame(LineB, 118, 6, 710, 2, 1'b1, 4, 60));
+  run(100);
+  foreach (seen_events[k]) begin
+    if (seen_events[k].w0[31:24] == EVT_LOST) begin
+      seq_t first = {seen_events[k].w2, seen_events[k].w1};
+      if (first != 699 || seen_events[k].w3 != 9)
+        fail($sformatf("loss event: first %0d count %0d, expected 699 count 9", first,
+                       seen_events[k].w3));
+      lost_seen++;
+    end
+  end
+  if (lost_seen != 1) fail($sformatf("%0d loss events, expected 1", lost_seen));
+  finish("hole below a mark raised by committed replays");
+endtask
+
 task automatic run_all();
   sc_in_order();
   sc_commands();
@@ -728,6 +756,7 @@ task automatic run_all();
     sc_gap_wide();
     sc_commands_parked();
     sc_verdict_beside_duplicate();
+    sc_raised_mark_hole();
   end
   sc_random("random, both lines", 400, 4, 5, 4, 6, 6, 0, 1'b1);
   sc_random("random, reset in mid-traffic", 200, 3, 5, 4, 6, 6, 0, 1'b1, 700);
