@@ -26,6 +26,7 @@ module btw_seq_win
   btw_win_tok_t    [   NumLines-1:0]                head;
   btw_win_offset_t [   NumLines-1:0]                head_offset;
   btw_win_held_t   [   NumLines-1:0]                held;
+  logic            [   NumLines-1:0]                record_hold;
   logic            [NumSessions-1:0]                lost_request;
   logic                                             lost_allowed;
   logic            [  SlotWidth-1:0]                lost_slot;
@@ -43,6 +44,9 @@ module btw_seq_win
   btw_win_copies_t [   NumLines-1:0]                replay_free;
   logic                                             replay_lookup;
   logic            [ OptIdWidth-1:0]                replay_opt_id;
+
+  // the verdict-order interlock is not built yet
+  assign record_hold = '0;
 
   // line inputs, without line B in the slim build
   assign rec_valid[LineA] = rec_a.rec_valid;
@@ -70,6 +74,7 @@ module btw_seq_win
       .slot_next   (slot_next),
       .frame_open  (frame_open),
       .frame_slot  (frame_slot),
+      .record_hold (record_hold),
       .head_valid  (head_valid),
       .head        (head),
       .head_offset (head_offset),
@@ -86,6 +91,7 @@ module btw_seq_win
       .head         (head),
       .head_offset  (head_offset),
       .held         (held),
+      .record_hold  (record_hold),
       .lost_slot    (lost_slot),
       .slot_next    (slot_next),
       .frame_open   (frame_open),

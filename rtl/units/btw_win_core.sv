@@ -10,6 +10,7 @@ module btw_win_core
     input  btw_win_tok_t    [     NumLines-1:0]                head,
     output btw_win_offset_t [     NumLines-1:0]                head_offset,
     input  btw_win_held_t   [     NumLines-1:0]                held,
+    input  logic            [     NumLines-1:0]                record_hold,
     input  logic            [    SlotWidth-1:0]                lost_slot,
     input  logic            [    SlotWidth-1:0]                slot_next,
     output logic            [     NumLines-1:0]                frame_open,
@@ -178,6 +179,7 @@ module btw_win_core
       .park_mask_d(park_mask_d),
       .park_d     (park_d),
       .held       (held),
+      .record_hold(record_hold),
       .early      (early)
   );
 

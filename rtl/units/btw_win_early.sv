@@ -21,6 +21,10 @@ module btw_win_early
     input  logic           [   NumLines-1:0][WindowSize-1:0] park_mask_d,
     input  btw_win_park_t  [   NumLines-1:0]                 park_d,
     input  btw_win_held_t  [   NumLines-1:0]                 held,
+    // verilator lint_off UNUSEDSIGNAL
+    // a held line's records are not taken by the merge in the next cycle
+    input  logic           [   NumLines-1:0]                 record_hold,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                                             early
 );
 

@@ -16,6 +16,7 @@ module btw_win_merge
     output logic            [  SlotWidth-1:0]                lost_slot,
     input  logic            [   NumLines-1:0]                frame_open,
     input  logic            [   NumLines-1:0][SlotWidth-1:0] frame_slot,
+    input  logic            [   NumLines-1:0]                record_hold,
     output logic            [   NumLines-1:0]                head_valid,
     output btw_win_tok_t    [   NumLines-1:0]                head,
     input  btw_win_offset_t [   NumLines-1:0]                head_offset,
@@ -28,6 +29,7 @@ module btw_win_merge
   logic        [  NumLines-1:0][StampWidth-1:0] head_stamp;
   logic        [  NumLines-1:0][StampWidth-1:0] head_age;
   logic        [  NumLines-1:0]                 pop;
+  logic        [  NumLines-1:0]                 eligible;
   logic                                         take_token;
   logic                                         take_line;
   logic                                         take_lost;
@@ -53,9 +55,14 @@ module btw_win_merge
     assign head_age[line] = stamp - head_stamp[line];
   end
 
+  // a held line's record waits, and its verdicts still go
+  for (genvar line = 0; line < NumLines; line++) begin : g_eligible
+    assign eligible[line] = head_valid[line] && !(record_hold[line] && !head[line].is_vrd);
+  end
+
   // oldest token first, line A on a tie
-  assign take_token = |head_valid;
-  assign take_line = head_valid[LineB] && (!head_valid[LineA] || head_age[LineB] > head_age[LineA]);
+  assign take_token = |eligible;
+  assign take_line = eligible[LineB] && (!eligible[LineA] || head_age[LineB] > head_age[LineA]);
   assign pop[LineA] = take_token && !take_line;
   assign pop[LineB] = take_token && take_line;
 
