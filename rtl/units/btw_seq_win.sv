@@ -27,6 +27,10 @@ module btw_seq_win
   btw_win_offset_t [   NumLines-1:0]                head_offset;
   btw_win_held_t   [   NumLines-1:0]                held;
   logic            [   NumLines-1:0]                record_hold;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the testbench's cover points
+  logic            [   NumLines-1:0]                record_held;
+  // verilator lint_on UNUSEDSIGNAL
   logic            [NumSessions-1:0]                lost_request;
   logic                                             lost_allowed;
   logic            [  SlotWidth-1:0]                lost_slot;
@@ -47,6 +51,11 @@ module btw_seq_win
 
   // the verdict-order interlock is not built yet
   assign record_hold = '0;
+
+  // cycles in which a line's record waits on the interlock
+  for (genvar line = 0; line < NumLines; line++) begin : g_held
+    assign record_held[line] = record_hold[line] && head_valid[line] && !head[line].is_vrd;
+  end
 
   // line inputs, without line B in the slim build
   assign rec_valid[LineA] = rec_a.rec_valid;
