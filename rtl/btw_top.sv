@@ -100,6 +100,25 @@ module btw_top
   logic             [  WinCounters-1:0]       win_cnt;
   logic             [  EccCounters-1:0]       ecc_cnt;
   logic             [ PipeCounters-1:0]       pipe_cnt;
+  logic                                       rxa_ready;
+  logic                                       rxb_ready;
+  logic                                       tx_valid;
+  logic                                       axil_awready;
+  logic                                       axil_wready;
+  logic                                       axil_bvalid;
+  logic                                       axil_arready;
+  logic                                       axil_rvalid;
+
+  // no port takes a transfer while rst_n is low, including the cycle before
+  // the first edge that samples it
+  assign rxa_tready = rxa_ready && rst_n;
+  assign rxb_tready = rxb_ready && rst_n;
+  assign tx_tvalid = tx_valid && rst_n;
+  assign s_axil_awready = axil_awready && rst_n;
+  assign s_axil_wready = axil_wready && rst_n;
+  assign s_axil_bvalid = axil_bvalid && rst_n;
+  assign s_axil_arready = axil_arready && rst_n;
+  assign s_axil_rvalid = axil_rvalid && rst_n;
 
   assign init_busy = opt_init_busy | pos_init_busy | lot_init_busy | queue_init_busy;
 
@@ -119,7 +138,7 @@ module btw_top
       .s_tvalid  (rxa_tvalid),
       .s_tlast   (rxa_tlast),
       .s_tuser   (rxa_tuser),
-      .s_tready  (rxa_tready),
+      .s_tready  (rxa_ready),
       .cfg       (rx_cfg_a),
       .session_id(session_id),
       .init_busy (init_busy),
@@ -139,7 +158,7 @@ module btw_top
         .s_tvalid  (rxb_tvalid),
         .s_tlast   (rxb_tlast),
         .s_tuser   (rxb_tuser),
-        .s_tready  (rxb_tready),
+        .s_tready  (rxb_ready),
         .cfg       (rx_cfg_b),
         .session_id(session_id),
         .init_busy (init_busy),
@@ -151,7 +170,7 @@ module btw_top
     logic unused_line_b;
 
     assign unused_line_b   = ^{rxb_tdata, rxb_tkeep, rxb_tvalid, rxb_tlast, rxb_tuser, rx_cfg_b};
-    assign rxb_tready      = 1'b0;
+    assign rxb_ready       = 1'b0;
     assign rec_b.rec_valid = 1'b0;
     assign rec_b.rec       = '0;
     assign rec_b.vrd_valid = 1'b0;
@@ -249,7 +268,7 @@ module btw_top
       .tpl          (tpl),
       .m_tdata      (tx_tdata),
       .m_tkeep      (tx_tkeep),
-      .m_tvalid     (tx_tvalid),
+      .m_tvalid     (tx_valid),
       .m_tlast      (tx_tlast),
       .m_tuser      (tx_tuser),
       .m_tready     (tx_tready),
@@ -267,20 +286,20 @@ module btw_top
       .rst_n         (rst_n),
       .awaddr        (s_axil_awaddr),
       .awvalid       (s_axil_awvalid),
-      .awready       (s_axil_awready),
+      .awready       (axil_awready),
       .wdata         (s_axil_wdata),
       .wstrb         (s_axil_wstrb),
       .wvalid        (s_axil_wvalid),
-      .wready        (s_axil_wready),
+      .wready        (axil_wready),
       .bresp         (s_axil_bresp),
-      .bvalid        (s_axil_bvalid),
+      .bvalid        (axil_bvalid),
       .bready        (s_axil_bready),
       .araddr        (s_axil_araddr),
       .arvalid       (s_axil_arvalid),
-      .arready       (s_axil_arready),
+      .arready       (axil_arready),
       .rdata         (s_axil_rdata),
       .rresp         (s_axil_rresp),
-      .rvalid        (s_axil_rvalid),
+      .rvalid        (axil_rvalid),
       .rready        (s_axil_rready),
       .irq           (irq),
       .rx_cfg_a      (rx_cfg_a),

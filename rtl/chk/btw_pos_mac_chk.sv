@@ -140,14 +140,15 @@ module btw_pos_mac_chk
   end
 
   for (genvar i = 0; i < UndoEntries; i++) begin : g_entry
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(pending[i]) |-> $past(
+    // an edge right after a one-cycle reset compares with state from before it
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $fell(pending[i]) |-> $past(
         fill_valid && (fill_item.kind inside {WIN_COMMIT, WIN_ROLLBACK}
         && fill_item.line == $unsigned(1'(i / UndoPerLine)) || fill_item.verdict_valid
         && fill_item.verdict_line == $unsigned(1'(i / UndoPerLine)))
     ))
     else $error("btw_pos_mac_chk: entry %0d left pending without its line's verdict", i);
 
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $fell(
         failed[i]
     ) |-> undo_seen[ReleaseDelay] && undo_seen_idx[ReleaseDelay] == i)
     else
