@@ -28,6 +28,7 @@ class btw_tb_env;
   bit                   coalesce;
   int                   generation;
   bit                   init_busy              = 1'b1;
+  bit                   reset_edge_check;
 
   int                   passed;
   int                   failed;
@@ -91,7 +92,7 @@ class btw_tb_env;
 
   // reset
 
-  task reset_dut(int cycles, bit access_after = 1'b0);
+  task reset_dut(int cycles, int access = BTW_TB_ACCESS_NONE);
     @(negedge ctl.clk);
     ctl.rst_n = 1'b0;
     generation++;
@@ -104,23 +105,28 @@ class btw_tb_env;
     repeat (cycles) @(negedge ctl.clk);
     ctl.rst_n = 1'b1;
     tcp.last_end = ctl.cycle;
-    if (access_after) first_cycle_access();
+    if (access != BTW_TB_ACCESS_NONE) first_cycle_access(access);
   endtask
 
-  // a read and a write presented in the first cycle after reset
-  task first_cycle_access();
+  // a read, a write or both presented in the first cycle after reset
+  task first_cycle_access(int access);
     int unsigned data;
     int read_resp;
     int write_resp;
+    bit reading = access == BTW_TB_ACCESS_BOTH || access == BTW_TB_ACCESS_READ;
+    bit writing = access == BTW_TB_ACCESS_BOTH || access == BTW_TB_ACCESS_WRITE;
     fork
-      host.read_now(BTW_ID, data, read_resp);
-      host.write_now(BTW_CLORDID, 32'h0000_1234, write_resp);
+      if (reading) host.read_now(BTW_ID, data, read_resp);
+      if (writing) host.write_now(BTW_CLORDID, 32'h0000_1234, write_resp);
     join
-    check(read_resp == 0 && data == BTW_ID_VALUE, $sformatf(
-          "ID read in the first cycle after reset: 0x%08x resp %0d", data, read_resp));
-    check(write_resp == btw_model_reg_write(BTW_CLORDID, 32'h0000_1234),
-          "CLORDID write in the first cycle after reset");
-    reg_check(BTW_CLORDID);
+    if (reading)
+      check(read_resp == 0 && data == BTW_ID_VALUE, $sformatf(
+            "ID read in the first cycle after reset: 0x%08x resp %0d", data, read_resp));
+    if (writing) begin
+      check(write_resp == btw_model_reg_write(BTW_CLORDID, 32'h0000_1234),
+            "CLORDID write in the first cycle after reset");
+      reg_check(BTW_CLORDID);
+    end
   endtask
 
   task wait_init();

@@ -205,6 +205,12 @@ package btw_tb_pkg;
   localparam int BTW_OPT_PART_UNITS = 0;
   localparam int BTW_OPT_PART_INDEX = 1;
 
+  // host accesses in the first cycle after a reset
+  localparam int BTW_TB_ACCESS_NONE = 0;
+  localparam int BTW_TB_ACCESS_BOTH = 1;
+  localparam int BTW_TB_ACCESS_READ = 2;
+  localparam int BTW_TB_ACCESS_WRITE = 3;
+
   // addresses of the directed frame sets
   localparam int unsigned BTW_TB_IP_A = 32'h0A01_0001;
   localparam int unsigned BTW_TB_IP_B = 32'h0A02_0001;

@@ -317,7 +317,7 @@ class btw_tb_tests;
     repeat (env.rng.range(150, 600)) @(posedge env.ctl.clk);
 
     env.mac[0].flush();
-    env.reset_dut(env.rng.range(2, 12), 1);
+    env.reset_dut(env.rng.range(2, 12), BTW_TB_ACCESS_BOTH);
     early = random_frame(seq, opt_list);
     early.idle_before = 0;
     env.send(0, early);

@@ -82,6 +82,68 @@ module tb #(
     end
   end
 
+  // handshake outputs and irq are known in every cycle once the first reset has been sampled
+  logic [8:0] handshake;
+  longint known_cycles = 0;
+  longint unknown_cycles = 0;
+  assign handshake = {
+    rxa.tready,
+    rxb.tready,
+    tx.tvalid,
+    axil.awready,
+    axil.wready,
+    axil.bvalid,
+    axil.arready,
+    axil.rvalid,
+    ctl.irq
+  };
+  always @(posedge clk) begin
+    if (env != null && ctl.cycle > 2) begin
+      if (!$isunknown(handshake)) begin
+        known_cycles++;
+      end else begin
+        unknown_cycles++;
+        env.check(0, $sformatf(
+                  "unknown handshake output (rxa_tready rxb_tready tx_tvalid awready wready bvalid arready rvalid irq = %b)",
+                  handshake
+                  ));
+      end
+    end
+  end
+
+  // transfers at a clock edge that samples rst_n low, after the first reset; an error only
+  // in the tests that ask for it, since the other reset tests predate the check
+  longint reset_transfers = 0;
+  always @(posedge clk) begin
+    if (env != null && ctl.cycle > 10 && ctl.rst_n === 1'b0 &&
+        (rxa.tvalid && rxa.tready || rxb.tvalid && rxb.tready || tx.tvalid && tx.tready ||
+         axil.awvalid && axil.awready || axil.wvalid && axil.wready || axil.bvalid && axil.bready ||
+         axil.arvalid && axil.arready || axil.rvalid && axil.rready)) begin
+      string what = $sformatf(
+          "transfer at an edge that samples rst_n low (valid, ready): rxa %b%b rxb %b%b tx %b%b aw %b%b w %b%b b %b%b ar %b%b r %b%b",
+          rxa.tvalid,
+          rxa.tready,
+          rxb.tvalid,
+          rxb.tready,
+          tx.tvalid,
+          tx.tready,
+          axil.awvalid,
+          axil.awready,
+          axil.wvalid,
+          axil.wready,
+          axil.bvalid,
+          axil.bready,
+          axil.arvalid,
+          axil.arready,
+          axil.rvalid,
+          axil.rready
+      );
+      reset_transfers++;
+      if (env.reset_edge_check) env.check(0, what);
+      else $display("cycle %0d: %s", ctl.cycle, what);
+    end
+  end
+
   initial begin
     string name;
     string cases;
@@ -115,6 +177,9 @@ module tb #(
 
   task automatic finish(string name);
     env.report(name);
+    $display("handshake outputs and irq known in %0d cycles, unknown in %0d", known_cycles,
+             unknown_cycles);
+    $display("%0d clock edges with a transfer while rst_n was sampled low", reset_transfers);
     $display("%0d passed, %0d failed", env.passed, env.failed);
     if (env.failed != 0 || env.passed == 0) $fatal(1, "test %s failed", name);
     $finish;
