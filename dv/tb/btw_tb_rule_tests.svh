@@ -217,6 +217,125 @@ class btw_tb_rule_tests extends btw_tb_feed_tests;
     env.check(env.commits == 1, "hedge after the resets");
   endtask
 
+  // reset of one cycle in mid-traffic
+
+  // dual-feed datagrams of 8 records, back to back; line A's copy fails now and then and
+  // is sent again at once in the slim build, where line B carries nothing
+  task dual_feed(ref longint unsigned seq, ref int opt_list[$], input int datagrams,
+                 input int fail_percent);
+    for (int d = 0; d < datagrams; d++) begin
+      longint unsigned draw = env.rng.next64();
+      btw_tb_frame a = random_datagram(0, seq, 8, opt_list, draw);
+      bit a_fails = env.rng.chance(fail_percent);
+      env.send(0, a_fails ? failed_copy(a) : a);
+      if (env.line_b) begin
+        btw_tb_frame b = random_datagram(1, seq, 8, opt_list, draw);
+        if (d == 0) b.idle_before = env.rng.range(1, 6);
+        env.send(1, b);
+      end else if (a_fails) begin
+        env.send(0, a.copy());
+      end
+      seq += 8;
+    end
+  endtask
+
+  // the beat on the wire lies inside the records and is neither of the last two beats
+  function bit mid_record(int line);
+    btw_tb_mac mac = env.mac[line];
+    int wire_beat = mac.beat - 1;
+    if (mac.current == null || !mac.started || mac.generation != env.generation) return 1'b0;
+    return wire_beat >= 9 && wire_beat <= last_beat(mac.current) - 2;
+  endfunction
+
+  function bit message_mid_flight();
+    return env.tcp.open != null && env.tcp.open.keep.size() > 0;
+  endfunction
+
+  task test_reset_one();
+    int und_list[$];
+    int opt_list[$];
+    longint unsigned seq = 90000;
+    int accesses[3] = '{BTW_TB_ACCESS_READ, BTW_TB_ACCESS_WRITE, BTW_TB_ACCESS_BOTH};
+    int unsigned value;
+
+    env.reset_edge_check = 1'b1;
+    setup(1);
+    foreach (accesses[round]) begin
+      int waited = 0;
+      int resp;
+
+      random_tables(8, 24, und_list, opt_list);
+      env.session_enable(0, seq);
+      env.arm();
+      env.tcp.ready_percent = 25;
+
+      // traffic, and a message on the egress before the commands are queued
+      wait_lines_idle();
+      dual_feed(seq, opt_list, 16, 0);
+      while (!message_mid_flight() && waited++ < 2000) @(posedge env.ctl.clk);
+      env.check(message_mid_flight(), $sformatf("round %0d: a message on the egress", round));
+
+      // an arm sweeps every underlying, so the reads behind it stay queued
+      env.reg_write(BTW_CMD_OP, BTW_OP_ARM);
+      for (int i = 0; i < 3; i++) begin
+        env.reg_write(BTW_CMD_ARG0, und_list[i]);
+        env.reg_write(BTW_CMD_OP, BTW_OP_POS_READ);
+      end
+      env.host.read(BTW_CMD_PENDING, value, resp);
+      env.check(value >= 2, $sformatf("round %0d: %0d commands queued", round, value));
+
+      waited = 0;
+      while (!(mid_record(
+          0
+      ) && (!env.line_b || mid_record(
+          1
+      )) && message_mid_flight()) &&
+      waited++
+      < 1000)
+      @(posedge env.ctl.clk);
+      env.check(mid_record(0) && (!env.line_b || mid_record(1)) && message_mid_flight(), $sformatf(
+                "round %0d: lines inside a record and a message mid-flight", round));
+      $display(
+          "reset_one round %0d: reset in cycle %0d, line A beat %0d, line B beat %0d, %0d beats of the message accepted",
+          round, env.ctl.cycle, env.mac[0].beat - 1, env.line_b ? env.mac[1].beat - 1 : -1,
+          env.tcp.open == null ? 0 : env.tcp.open.keep.size());
+
+      // the rest of each cut frame is ignored, and the frame right behind it is dropped
+      // while the tables are cleared
+      for (int line = 0; line < (env.line_b ? 2 : 1); line++) begin
+        longint unsigned draw = env.rng.next64();
+        btw_tb_frame behind = random_datagram(line, seq, 8, opt_list, draw);
+        env.mac[line].flush();
+        behind.idle_before = 0;
+        env.send(line, behind);
+      end
+      env.reset_dut(1, accesses[round]);
+
+      env.reg_check(BTW_CMD_PENDING);
+      env.reg_check(BTW_CMD_DONE);
+      wait_lines_idle();
+      env.reg_read(BTW_STATUS, value);
+      env.check(value[0], "frames behind the cut ones arrived while STATUS.init_busy was set");
+      env.wait_quiet();
+      env.check(!env.tcp.expect_lone_abort, $sformatf(
+                "round %0d: lone abort beat after the reset", round));
+
+      // traffic after the reset, checked against the restarted model
+      setup(1);
+      env.check(env.reg_value(BTW_COUNTER0 + 4 * 8) == 1 && (!env.line_b || env.reg_value(
+                BTW_COUNTER0 + 4 * 24) == 1), $sformatf(
+                "round %0d: model counts one frame per line in RX_DROP_INIT", round));
+      random_tables(8, 24, und_list, opt_list);
+      env.session_enable(0, seq);
+      env.arm();
+      env.tcp.ready_percent = 60;
+      dual_feed(seq, opt_list, 12, 10);
+      env.wait_quiet();
+      env.check_state();
+    end
+    env.check(env.commits > 0, $sformatf("%0d hedges committed after the last reset", env.commits));
+  endtask
+
   // a kill cannot abort a message whose last beat is already on the egress
 
   task test_kill_last();
@@ -329,6 +448,7 @@ class btw_tb_rule_tests extends btw_tb_feed_tests;
       "freeze": test_freeze();
       "void": test_void();
       "reset_cut": test_reset_cut();
+      "reset_one": test_reset_one();
       "kill_last": test_kill_last();
       "opt_race": test_opt_race();
       default: super.run(name);
