@@ -72,8 +72,11 @@ class btw_tb_mac;
   bit                     started;
   int                     handle;
   int                     generation;
-  int                     token_beat [$];
+  int                     token_beat   [$];
   int                     sent;
+  // cycles of each frame's last beat and of its first record's beat
+  longint                 ends         [$];
+  longint                 first_records[$];
 
   function new(int line, virtual btw_tb_axis_if vif, virtual btw_tb_ctl_if ctl, btw_tb_env env,
                btw_tb_merge merge);
@@ -144,6 +147,7 @@ class btw_tb_mac;
       vif.tdata[8*i+:8] = current.data[base+i];
       vif.tkeep[i] = 1'b1;
     end
+    if (token_beat.size() > 1 && token_beat[0] == beat) first_records.push_back(ctl.cycle);
     foreach (token_beat[t]) begin
       if (token_beat[t] == beat) begin
         btw_tb_token_t token;
@@ -160,6 +164,9 @@ class btw_tb_mac;
     if (8 * beat >= bytes) begin
       current = null;
       sent++;
+      ends.push_back(ctl.cycle);
+      if (ends.size() > 64) void'(ends.pop_front());
+      if (first_records.size() > 64) void'(first_records.pop_front());
     end
   endfunction
 

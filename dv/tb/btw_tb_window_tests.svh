@@ -587,8 +587,111 @@ class btw_tb_window_tests extends btw_tb_rule_tests;
     report_resume(5);
   endtask
 
+  // line A's 8-record frame fails while line B carries the same numbers, so B's 8 parked
+  // copies are replayed behind A's rollback. B's own verdict follows 1 or 2 cycles behind
+  // A's, and B's next frame starts right after it or up to 3 idle cycles later.
+
+  function btw_tb_frame backlog_frame(int line, longint unsigned first, int count, int round,
+                                      bit vlan);
+    btw_tb_record_t records[$];
+    btw_tb_frame f = new();
+    for (int r = 0; r < count; r++)
+    records.push_back('{opt: (r + round) % 2 ? 9 : 7, side: (r / 2 + round) % 2,
+                      qty: 3 + r + round % 5});
+    f.build(vlan, line ? BTW_TB_IP_B : BTW_TB_IP_A, BTW_TB_PORT, BTW_TB_SESSION, first, records);
+    f.name = $sformatf("backlog%0d_line%0d", round, line);
+    return f;
+  endfunction
+
+  task test_verdict_backlog();
+    longint unsigned seq = 70000;
+    int round = 0;
+    int tightest = 0;
+    if (!env.line_b) begin
+      env.check(0, "verdict_backlog needs line B");
+      return;
+    end
+    setup(0);
+    directed_tables();
+    env.session_enable(0, seq);
+    env.arm();
+    env.tcp.ready_percent = 70;
+
+    for (int lag = 1; lag <= 2; lag++) begin
+      for (int spacing = 0; spacing < 4; spacing++) begin
+        for (int variant = 0; variant < 3; variant++) begin
+          int count = 1 + (round * 3) % 8;
+          int parked = env.reg_value(BTW_COUNTER0 + 4 * BTW_CNT_WIN_PARKED);
+          int replayed = env.reg_value(BTW_COUNTER0 + 4 * BTW_CNT_WIN_REPLAYED);
+          btw_tb_frame a = backlog_frame(0, seq, 8, round, 1'b0);
+          btw_tb_frame b = backlog_frame(1, seq, 8, round, 1'b0);
+          btw_tb_frame b_next = backlog_frame(1, seq + 8, count, round + 1, variant == 1);
+          longint a_end;
+          longint b_end;
+          longint b_record;
+
+          // the failure leaves the frame's length, so both verdicts keep their distance
+          if (round % 2) a.corrupt_payload();
+          else a.mac_error = 1'b1;
+          b_next.idle_before = spacing;
+          send_pair(a, 0, b, lag);
+          env.send(1, b_next);
+          // line A's copy of the next numbers, after line B's
+          if (variant == 2) begin
+            btw_tb_frame a_next = backlog_frame(0, seq + 8, count, round + 1, 1'b0);
+            a_next.idle_before = lag + spacing + 2;
+            env.send(0, a_next);
+          end
+          env.wait_quiet();
+          env.check_state();
+
+          a_end = env.mac[0].ends[env.mac[0].ends.size()-(variant==2?2 : 1)];
+          b_end = env.mac[1].ends[env.mac[1].ends.size()-2];
+          b_record = env.mac[1].first_records[env.mac[1].first_records.size()-1];
+          env.check(b_end - a_end == lag, $sformatf(
+                    "round %0d: line B's verdict %0d cycles behind line A's, intended %0d",
+                    round,
+                    b_end - a_end,
+                    lag
+                    ));
+          env.check(
+              b_record - b_end >= 9 && (spacing != 0 || variant == 1 || b_record - b_end == 9),
+              $sformatf(
+              "round %0d: line B's next record %0d cycles after its verdict beat (idle %0d, tag %0d)",
+              round,
+              b_record - b_end,
+              spacing,
+              variant == 1
+              ));
+          if (b_record - b_end == 9) tightest++;
+          // line A's later copies of the next numbers are parked on line B's open frame
+          env.check(env.reg_value(BTW_COUNTER0 + 4 * BTW_CNT_WIN_PARKED
+                    ) - parked == 8 + (variant == 2 ? count : 0) && env.reg_value(
+                    BTW_COUNTER0 + 4 * BTW_CNT_WIN_REPLAYED) - replayed == 8, $sformatf(
+                    "round %0d: the model parks %0d copies and replays 8 (%0d parked, %0d replayed)",
+                    round,
+                    8 + (variant == 2 ? count : 0),
+                    env.reg_value(
+                        BTW_COUNTER0 + 4 * BTW_CNT_WIN_PARKED
+                    ) - parked,
+                    env.reg_value(
+                        BTW_COUNTER0 + 4 * BTW_CNT_WIN_REPLAYED
+                    ) - replayed
+                    ));
+          seq += 8 + count;
+          round++;
+        end
+      end
+    end
+    $display(
+        "verdict_backlog: %0d rounds, %0d with line B's next record 9 cycles after its verdict",
+        round, tightest);
+    env.check(env.commits > 0, $sformatf("%0d hedges committed", env.commits));
+  endtask
+
   virtual task run(string name);
     case (name)
+      "verdict_backlog": test_verdict_backlog();
       "resume": test_resume();
       "fail_long": test_fail_long();
       "random_ab": test_random_ab();
