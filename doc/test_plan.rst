@@ -38,7 +38,8 @@ end and compares them with the reference model.
        ``backtoback``, ``stress``
    * - Parking a copy pending on the other line, and its replay
      - ``unit-seq_win``
-     - ``dup_b``, ``both_fail``, ``fail_long``, ``same_cycle``, ``random_ab``
+     - ``dup_b``, ``both_fail``, ``fail_long``, ``same_cycle``, ``random_ab``,
+       ``verdict_backlog``
    * - Option table with separately protected words, scrubber, host writes
        racing a lookup
      - ``unit-pos_mac``
@@ -65,7 +66,7 @@ end and compares them with the reference model.
      - ``id``, ``evq``, ``freeze``
    * - Reset in mid-traffic, kill and arm
      - ``unit-ctrl``
-     - ``reset``, ``reset_cut``, ``kill``, ``kill_last``
+     - ``reset``, ``reset_cut``, ``reset_one``, ``kill``, ``kill_last``
 
 Cover points
 ------------
@@ -147,6 +148,13 @@ which the window sees them.
      - a ``WIN_REPLAYED`` increment after a failed verdict that found the
        other line's frames all verdicted
      - ``both_fail``
+   * - ``record_hold_line_a``
+     - a record of line A starting to wait ahead of the merge on the
+       verdict-order interlock (``record_held`` of the window rising)
+     - none at the ports' timing
+   * - ``record_hold_line_b``
+     - the same for line B
+     - none at the ports' timing
    * - ``gap_open``
      - a session going from ``LIVE`` to ``GAP`` in ``SESSION_STATE``
      - ``gap``
@@ -231,3 +239,45 @@ cover point of the data is missing from this table or the reverse. Top-level
 bit flips reach the option, position and lot RAMs only, so the order and event
 queue points are listed as unmet at this level, and those RAMs are flipped in
 ``unit-orders`` and ``unit-ctrl``.
+
+The two ``record_hold`` points are expected to stay at 0 in the top-level
+regression. The frame format keeps a line's next record at least 9 cycles
+behind that line's verdict, so the interlock can hold a record at the ports
+only when 8 replays of the other line are queued ahead of the verdict, which
+``verdict_backlog`` sets up. Both points are listed in ``coverage/unmet.txt``
+for that reason. Every top-level run also prints, at its end, how many times
+each line's hold engaged and for how many cycles, so a count above 0 is seen
+in the test that caused it.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and checks
+   * - ``reset_one``
+     - Three resets of exactly one cycle, each with both lines inside a
+       record, a hedge message partly accepted on the egress and an ``ARM``
+       with three ``POS_READ`` commands queued. A read of ``ID``, a write of
+       ``CLORDID``, and then both, are presented in the first cycle after the
+       reset and must complete with the register's value. Every handshake
+       output and ``irq`` must be known in every cycle after the first reset,
+       no port may complete a transfer at a clock edge that samples ``rst_n``
+       low or in the cycle after it, the queued commands are gone, the frame
+       behind each cut one counts in ``RX_DROP_INIT``, the first egress beat
+       is a lone abort beat, and two-line traffic with failed copies is
+       compared with the restarted reference model.
+   * - ``verdict_backlog``
+     - 24 rounds of a failing 8-record frame on line A (MAC error or UDP
+       checksum) with the same numbers on line B 1 or 2 cycles behind, so 8
+       copies are parked and replayed behind line A's rollback while line B's
+       verdict follows 1 or 2 cycles after line A's. Line B's next frame of 1
+       to 8 records starts 0 to 3 idle cycles after its verdict beat, tagged
+       in a third of the rounds, and in another third line A carries the same
+       numbers 2 cycles behind. The test checks the verdict distance, the
+       9-cycle distance of the tightest rounds and the model's parked and
+       replayed counts, and compares positions, messages, counters and
+       events with the reference model (default build).

@@ -276,6 +276,41 @@ module btw_tb_cover;
   cover property (@(posedge clk) rst_n && tb.u_dut.u_hedge_q.dec_set
       && tb.u_dut.u_hedge_q.dec_queued && tb.u_dut.u_hedge_q.order_valid[decision.und]);
 
+  // A line's records held ahead of the merge by the verdict-order interlock. Both the
+  // engagements and the held cycles are counted and printed at the end of the run.
+  logic [1:0] record_held;
+  logic [1:0] record_held_q;
+  longint hold_engaged[2];
+  longint hold_cycles[2];
+
+  assign record_held = tb.u_dut.u_seq_win.record_held;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      record_held_q <= '0;
+    end else begin
+      record_held_q <= record_held;
+      for (int line = 0; line < 2; line++) begin
+        if (record_held[line]) hold_cycles[line]++;
+        if (record_held[line] && !record_held_q[line]) hold_engaged[line]++;
+      end
+    end
+  end
+
+  record_hold_line_a :
+  cover property (@(posedge clk) rst_n && record_held[0] && !record_held_q[0]);
+  record_hold_line_b :
+  cover property (@(posedge clk) rst_n && record_held[1] && !record_held_q[1]);
+
+  final
+    $display(
+        "record hold: line A engaged %0d times for %0d cycles, line B engaged %0d times for %0d cycles",
+        hold_engaged[0],
+        hold_cycles[0],
+        hold_engaged[1],
+        hold_cycles[1]
+    );
+
   // memories and the event queue, as the controller counts them
   logic [EccCounters-1:0] ecc_count;
 
