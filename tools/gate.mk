@@ -4,7 +4,8 @@ GATE_DIR = $(BUILD_DIR)/gate
 GATE_SYNTH_NETLIST = $(BUILD_DIR)/synth/btw_top.v
 GATE_NETLIST = $(GATE_DIR)/btw_top_netlist.v
 GATE_TEST ?= smoke
-GATE_RESET_CYCLES ?= 8
+# reset lengths of gate-reset, one run and one log each
+GATE_RESET_CYCLES ?= 8 1
 GATE_THREADS ?= 4
 GATE_TIMEOUT ?= 3600
 
@@ -50,6 +51,18 @@ gate: check-gate $(GATE_NETLIST)
 	$(call gate_check,$(GATE_SIM) -f dv/gate/btw_gate_tb.f $(TB_MODEL) --top tb --seed $(SEED) \
 		+test=$(GATE_TEST) +seed=$(SEED) +cases=$(TB_CASES),$(GATE_DIR)/$(GATE_TEST).$(SEED).log,gate $(GATE_TEST))
 
+# every length runs even after one fails, and the target fails if any did
+GATE_RESET_RUNS = $(GATE_RESET_CYCLES:%=gate-reset-%)
+
+.PHONY: $(GATE_RESET_RUNS)
+
 gate-reset: check-gate $(GATE_NETLIST)
+	@status=0; \
+	for run in $(GATE_RESET_RUNS); do \
+	  $(MAKE) --no-print-directory $$run || status=1; \
+	done; \
+	exit $$status
+
+$(GATE_RESET_RUNS): gate-reset-%: check-gate $(GATE_NETLIST)
 	$(call gate_check,$(GATE_SIM) dv/gate/btw_gate_top.sv dv/gate/btw_gate_reset_tb.sv \
-		--top btw_gate_reset_tb $(call SIM_TOP_PARAM,ResetCycles=$(GATE_RESET_CYCLES)),$(GATE_DIR)/reset.log,gate-reset)
+		--top btw_gate_reset_tb $(call SIM_TOP_PARAM,ResetCycles=$*),$(GATE_DIR)/reset.$*.log,gate-reset $*)
