@@ -111,15 +111,16 @@ module tb #(
     end
   end
 
-  // transfers at a clock edge that samples rst_n low, after the first reset; an error only
-  // in the tests that ask for it, since the other reset tests predate the check
+  // Transfers at a clock edge that samples rst_n low are counted after the first reset. They
+  // are errors only in tests that set reset_edge_check, and printed in the others.
   longint reset_transfers = 0;
   always @(posedge clk) begin
+    string what;
     if (env != null && ctl.cycle > 10 && ctl.rst_n === 1'b0 &&
         (rxa.tvalid && rxa.tready || rxb.tvalid && rxb.tready || tx.tvalid && tx.tready ||
          axil.awvalid && axil.awready || axil.wvalid && axil.wready || axil.bvalid && axil.bready ||
          axil.arvalid && axil.arready || axil.rvalid && axil.rready)) begin
-      string what = $sformatf(
+      what = $sformatf(
           "transfer at an edge that samples rst_n low (valid, ready): rxa %b%b rxb %b%b tx %b%b aw %b%b w %b%b b %b%b ar %b%b r %b%b",
           rxa.tvalid,
           rxa.tready,
