@@ -5,11 +5,11 @@ CFLAGS ?= -O2 -mcx16
 THREADS ?= $(shell nproc)
 
 FAULTS = fault_no_e_forward fault_park_twice fault_replay_committed \
-  fault_replay_first fault_park_own
+  fault_replay_first fault_park_own fault_no_interlock
 
-.PHONY: all feed pipe park counterexamples
+.PHONY: all feed pipe park park_short counterexamples
 
-all: feed pipe park counterexamples
+all: feed pipe park park_short counterexamples
 
 $(BUILD)/%: %.m
 	@mkdir -p $(BUILD)
@@ -25,6 +25,21 @@ pipe: $(BUILD)/btw_window_pipe
 
 park: $(BUILD)/btw_window_park
 	$(BUILD)/btw_window_park > $(BUILD)/park.log 2>&1; status=$$?; tail -4 $(BUILD)/park.log; exit $$status
+
+# the parking model with a verdict-to-record gap of 2, no more than the parked
+# copies per line, where the interlock must hold a record at least once
+$(BUILD)/park_short.m: btw_window_park.m
+	@mkdir -p $(BUILD)
+	sed -e 's/^  FRAME_GAP: 9;/  FRAME_GAP: 2;/' -e 's/^  QUEUE: 1;/  QUEUE: 2;/' $< > $@
+	echo 'cover "a record waits on the interlock" held(0) | held(1);' >> $@
+	[ $$(diff $< $@ | grep -c '^>') -eq 3 ]
+
+$(BUILD)/park_short: $(BUILD)/park_short.m
+	$(RUMUR) --deadlock-detection stuck --threads $(THREADS) --output $@.c $<
+	$(CC) $(CFLAGS) -o $@ $@.c -lpthread
+
+park_short: $(BUILD)/park_short
+	$(BUILD)/park_short > $(BUILD)/park_short.log 2>&1; status=$$?; grep -h 'cover' $(BUILD)/park_short.log; tail -4 $(BUILD)/park_short.log; exit $$status
 
 # deliberate faults in copies of the models: each must give a counterexample.
 # A copy identical to its model fails the target.
@@ -55,6 +70,13 @@ $(BUILD)/fault_park_own.m: btw_window_park.m
 	@mkdir -p $(BUILD)
 	sed 's/parked_own := frame\[other(l)\].open & park_mask(l, k, false);/parked_own := false;/' $< > $@
 	! cmp -s $< $@
+
+# the old rule: no interlock, and the per-line order rests on the same short gap
+$(BUILD)/fault_no_interlock.m: btw_window_park.m
+	@mkdir -p $(BUILD)
+	sed -e 's/^  FRAME_GAP: 9;/  FRAME_GAP: 2;/' -e 's/^  QUEUE: 1;/  QUEUE: 2;/' \
+	  -e 's/^  INTERLOCK: true;/  INTERLOCK: false;/' $< > $@
+	[ $$(diff $< $@ | grep -c '^>') -eq 3 ]
 
 counterexamples: $(addprefix $(BUILD)/,$(addsuffix .m,$(FAULTS)))
 	@for fault in $(FAULTS); do \

@@ -3,13 +3,16 @@
 const
   NUMS: 4;        -- sequence numbers 0 .. NUMS-1
   SPAN: 2;        -- window span (512 in the design)
-  FRAMES: 3;      -- frames per line
+  FRAMES: 2;      -- frames per line
   MAXREC: 2;      -- records per frame (8 in the design)
   PARK: 2;        -- parked copies per line (8 in the design)
   DEPTH: 4;       -- deferred verdict queue (8 in the design)
-  REC_GAP: 3;     -- merge cycles from a record to its line's next record
-  FRAME_GAP: 8;   -- merge cycles from a verdict to its line's next record
-  DRAIN: 12;      -- idle cycles in which the output stage must drain
+  QUEUE: 1;       -- tokens a line queue holds ahead of the merge
+  REC_GAP: 4;     -- cycles from a record to its line's next record at the port
+  FRAME_GAP: 9;   -- cycles from a verdict to its line's next record at the port
+  DRAIN: 16;      -- cycles in which the line queues and output stage must drain
+  INTERLOCK: true;
+  ARRIVE_FIRST: 4;
 
 type
   num_t: 0 .. NUMS - 1;
@@ -25,6 +28,16 @@ type
   result_t: enum { RES_DUP, RES_PARK, RES_ACCEPT, RES_BEYOND };
   copy_state_t: enum { COPY_NONE, COPY_OPEN, COPY_PASSED };
   copies_t: array [copy_t] of boolean;
+  -- none, the frame's next record, good verdict, failed verdict, or a
+  -- frame's first record with number a - ARRIVE_FIRST
+  arrival_t: 0 .. NUMS + 3;
+
+  token_t: record
+    line: line_t;
+    is_record: boolean;
+    num: num_t;
+    good: boolean;
+  end;
 
   frame_t: record
     open: boolean;
@@ -63,6 +76,11 @@ var
   failed: array [line_t] of array [0 .. FRAMES - 1] of boolean;
   intact: array [num_t] of boolean;
   drain: 0 .. DRAIN;
+
+  -- line queues ahead of the merge, as one list in arrival order with line
+  -- A first within a cycle, so the merge takes the first eligible entry
+  queue: array [0 .. 2 * QUEUE + 1] of token_t;
+  queue_count: 0 .. 2 * QUEUE + 2;
 
   -- window core
   commit_point: ptr_t;
@@ -651,6 +669,7 @@ begin
     assert result = expect "record classified otherwise than one at a time";
     ref_record(l, n, expect);
   elsif token then
+    failed[l][gen[l]] := !good;
     replay_gen := gen[other(l)];
     verdict_op(l, good, replay, replay_open);
     ref_verdict(l, good);
@@ -672,10 +691,6 @@ begin
   if token & !is_record then
     gen[l] := gen[l] + 1;
   endif;
-
-  for x: line_t do
-    if wait[x] > 0 then wait[x] := wait[x] - 1; endif;
-  endfor;
 end;
 
 function lines_done(): boolean;
@@ -686,6 +701,100 @@ end;
 function output_empty(): boolean;
 begin
   return defer_count = 0 & !next_valid;
+end;
+
+function all_done(): boolean;
+begin
+  return lines_done() & queue_count = 0 & output_empty();
+end;
+
+-- a line's verdict that waits in the deferred queue; one loaded for the
+-- positions travels with a record's fill and needs no hold
+function verdict_waits(l: line_t): boolean;
+begin
+  for k: 0 .. DEPTH - 1 do
+    if k < defer_count then
+      if defer[k].verdict & defer[k].line = l & !(k = 0 & head_verdict_sent) then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function line_head(l: line_t): 0 .. 2 * QUEUE + 2;
+begin
+  for k: 0 .. 2 * QUEUE + 1 do
+    if k < queue_count then
+      if queue[k].line = l then return k; endif;
+    endif;
+  endfor;
+  return 2 * QUEUE + 2;
+end;
+
+function held(l: line_t): boolean;
+var k: 0 .. 2 * QUEUE + 2;
+begin
+  k := line_head(l);
+  if k = 2 * QUEUE + 2 then return false; endif;
+  return INTERLOCK & queue[k].is_record & verdict_waits(l);
+end;
+
+function line_count(l: line_t): 0 .. 2 * QUEUE + 2;
+var c: 0 .. 2 * QUEUE + 2;
+begin
+  c := 0;
+  for k: 0 .. 2 * QUEUE + 1 do
+    if k < queue_count then
+      if queue[k].line = l then c := c + 1; endif;
+    endif;
+  endfor;
+  return c;
+end;
+
+function arrival_ok(l: line_t; a: arrival_t): boolean;
+begin
+  switch a
+  case 0:
+    return true;
+  case 1:
+    return wait[l] = 0 & sent[l] > 0 & sent[l] < MAXREC & first[l] + sent[l] < NUMS;
+  case 2, 3:
+    return sent[l] > 0;
+  else
+    return wait[l] = 0 & sent[l] = 0 & frames_left[l] > 0;
+  endswitch;
+end;
+
+-- a token completes at the line's port and joins its queue; any number
+-- opens a frame, and its records are consecutive
+procedure arrive(l: line_t; a: arrival_t);
+begin
+  if a = 1 | a >= ARRIVE_FIRST then
+    if a >= ARRIVE_FIRST then first[l] := a - ARRIVE_FIRST; endif;
+    queue[queue_count].line := l;
+    queue[queue_count].is_record := true;
+    queue[queue_count].num := first[l] + sent[l];
+    sent[l] := sent[l] + 1;
+    undefine queue[queue_count].good;
+    queue_count := queue_count + 1;
+    wait[l] := REC_GAP - 1;
+  elsif a = 2 | a = 3 then
+    if a = 2 then
+      for k: count_t do
+        if k < sent[l] then intact[first[l] + k] := true; endif;
+      endfor;
+    endif;
+    queue[queue_count].line := l;
+    queue[queue_count].is_record := false;
+    undefine queue[queue_count].num;
+    queue[queue_count].good := a = 2;
+    queue_count := queue_count + 1;
+    sent[l] := 0;
+    undefine first[l];
+    frames_left[l] := frames_left[l] - 1;
+    wait[l] := FRAME_GAP - 1;
+  endif;
 end;
 
 startstate
@@ -725,6 +834,8 @@ begin
     ref_seen[n] := false;
   endfor;
   drain := 0;
+  undefine queue;
+  queue_count := 0;
   commit_point := 0;
   ref_commit_point := 0;
   for s: slot_t do
@@ -748,56 +859,70 @@ begin
   undefine copy_num;
 end;
 
--- a line's next record: any number opens a frame, and its records are
--- consecutive
-ruleset l: line_t; n: num_t do
-  rule "record"
-    wait[l] = 0 &
-    ((sent[l] = 0 & frames_left[l] > 0) |
-     (sent[l] > 0 & sent[l] < MAXREC & n = first[l] + sent[l]))
+-- one cycle: the ports add tokens to the line queues, and the merge takes
+-- the oldest token whose line is not held, into the merge slot
+ruleset a: arrival_t; b: arrival_t do
+  rule "cycle"
+    !all_done() & arrival_ok(0, a) & arrival_ok(1, b)
   ==>
+  var hold: array [line_t] of boolean;
+  var head: array [line_t] of 0 .. 2 * QUEUE + 2;
+  var take: 0 .. 2 * QUEUE + 2;
+  var token: token_t;
   begin
-    if sent[l] = 0 then first[l] := n; endif;
-    sent[l] := sent[l] + 1;
-    cycle(true, true, l, n, false);
-    wait[l] := REC_GAP - 1;
-    drain := 0;
-  endrule;
-endruleset;
-
-ruleset l: line_t; good: boolean do
-  rule "verdict"
-    sent[l] > 0
-  ==>
-  begin
-    if good then
-      for k: count_t do
-        if k < sent[l] then intact[first[l] + k] := true; endif;
-      endfor;
+    -- holds come from the output stage as the previous op left it
+    for x: line_t do
+      hold[x] := INTERLOCK & verdict_waits(x);
+    endfor;
+    if lines_done() then
+      assert drain < DRAIN "line queues and output stage do not drain";
+      drain := drain + 1;
+    else
+      drain := 0;
     endif;
-    failed[l][gen[l]] := !good;
-    cycle(true, false, l, 0, good);
-    sent[l] := 0;
-    undefine first[l];
-    frames_left[l] := frames_left[l] - 1;
-    wait[l] := FRAME_GAP - 1;
-    drain := 0;
+
+    for x: line_t do
+      if wait[x] > 0 then wait[x] := wait[x] - 1; endif;
+    endfor;
+    arrive(0, a);
+    arrive(1, b);
+
+    take := 2 * QUEUE + 2;
+    for x: line_t do
+      head[x] := line_head(x);
+      if head[x] < take then
+        if !(hold[x] & queue[head[x]].is_record) then
+          take := head[x];
+        endif;
+      endif;
+    endfor;
+
+    if take < 2 * QUEUE + 2 then
+      token := queue[take];
+      for k: 0 .. 2 * QUEUE do
+        if k >= take & k + 1 < queue_count then
+          queue[k] := queue[k + 1];
+        endif;
+      endfor;
+      queue_count := queue_count - 1;
+      undefine queue[queue_count];
+      if token.is_record then
+        cycle(true, true, token.line, token.num, false);
+      else
+        cycle(true, false, token.line, 0, token.good);
+      endif;
+    else
+      cycle(false, false, 0, 0, false);
+    endif;
+
+    for x: line_t do
+      assert line_count(x) <= QUEUE "line queue overflow, a token is dropped";
+    endfor;
   endrule;
 endruleset;
-
-rule "idle cycle"
-  !(lines_done() & output_empty())
-==>
-begin
-  cycle(false, false, 0, 0, false);
-  if lines_done() then
-    assert drain < DRAIN "output stage does not drain";
-    drain := drain + 1;
-  endif;
-endrule;
 
 rule "done"
-  lines_done() & output_empty()
+  all_done()
 ==>
 begin
   assert stale | forall n: num_t do live[n] = (intact[n] ? 1 : 0) endforall
