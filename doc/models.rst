@@ -2,10 +2,10 @@ Protocol models
 ===============
 
 The ordering and replay rules of the two-line feed are checked in three Murphi
-models under ``model/``. ``make model`` runs all three and five copies with
-deliberate faults, outside continuous integration. Each copy must give a
-counterexample, and a copy that the fault's edit leaves unchanged fails the
-run.
+models under ``model/``. ``make model`` runs all three, the parking model at
+a short frame gap, and six copies with deliberate faults, outside continuous
+integration. Each copy must give a counterexample, and a copy that the fault's
+edit leaves unchanged fails the run.
 
 Feed model
 ----------
@@ -71,6 +71,12 @@ advance of E (checked by the window pipeline model). A copy replayed by a
 failed verdict keeps its place until the output stage reads it out for the
 replay, and a record that finds no free place would be dropped.
 
+Tokens complete at the line ports and wait in their line's queue ahead of the
+merge. The queues are kept as one list in arrival order, with line A's token
+first when both lines complete one in the same cycle. In each cycle the merge
+takes the oldest token whose line is not held, which is the design's rule of
+oldest first with line A on a tie.
+
 The output stage is modelled as designed. A verdict goes straight to the
 positions when nothing waits, and its first replay is read out at once.
 Otherwise the verdict enters the deferred queue together with its replays. The
@@ -78,25 +84,31 @@ head of the queue sends its verdict first and then its replays, one at a time.
 In a record's cycle a waiting verdict travels with the record's fill, which
 the positions apply after the verdict, and a waiting replay holds back.
 
-Each line sends up to three frames of one or two consecutive numbers, starting
-at any number, and every frame ends with a good or a failed verdict. The line
-timing is the one of the frame format, less one cycle that the merge can delay
-a token.
+A line is held while one of its verdicts waits in the deferred queue, which
+covers the replays queued ahead of it. A held line's record stays in its queue,
+and a verdict at the head of a held queue still goes. The hold is taken from
+the output stage as the previous op left it. A verdict already loaded for the
+positions does not hold its line, because it travels with the fill of a record
+taken in that cycle and is applied first. ``INTERLOCK`` set to false removes
+the hold and gives the earlier rule, in which the per-line order rests on frame
+spacing alone.
+
+Each line sends up to two frames of one or two consecutive numbers, starting
+at any number, and every frame ends with a good or a failed verdict. The
+intervals at the ports are minimums, so a property that holds with shorter
+intervals also holds with these.
 
 .. list-table::
    :header-rows: 1
 
-   * - Interval in the merge slot
+   * - Interval at a line port
      - Cycles
    * - record to the next record of the same line
-     - at least 3
+     - at least 4
    * - record to the verdict of its frame
      - at least 1
    * - verdict to the first record of the line's next frame
-     - at least 8
-
-The intervals are minimums, so a property that holds with shorter intervals
-also holds with these.
+     - at least 9
 
 The model checks these properties:
 
@@ -111,20 +123,97 @@ The model checks these properties:
   it,
 * a fill that is pending on a frame reaches the positions after the verdict of
   the line's previous frame and before the verdict of its own frame,
-* the deferred queue never overflows, the output stage drains within 12 idle
-  cycles once both lines are quiet, and a state with work left always has a
-  step to take,
+* the deferred queue never overflows, and no line queue holds more than
+  ``QUEUE`` tokens at the end of a cycle (a token beyond that is dropped),
+* the line queues and the output stage drain within 16 cycles once both lines
+  have sent their last token, and a state with work left always has a step to
+  take,
 * at rest, a number is applied exactly when it has an intact copy, unless the
   session went stale.
 
-The sizes are four numbers, a span of two, frames of at most two records, two
-parked copies per line and a deferred queue of four entries. The run explores
-1,790,882 states in about two and a half minutes with two threads.
+The sizes are four numbers, a span of two, two frames per line of at most two
+records, two parked copies per line, a deferred queue of four entries and a
+line queue of one token. A line queue of one token is the smallest that never
+overflows at the ports' timing, and one is needed because both lines can
+complete a token in the same cycle. At this timing the hold never engages. A
+copy of the model with the invariant that no record is held passes with the
+same 307,822 states.
+
+``make model`` also runs the model at a verdict-to-record gap of 2 cycles,
+which is no more than the parked copies per line (``park_short``). There the
+hold engages, which a cover of a held record must show, and the line queue
+needs two tokens. With one token it overflows. ``fault_no_interlock`` is the
+same short-gap copy without the hold, and it fails the per-line order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copies per line, span
+     - Gap (cycles)
+     - Line queue
+     - Without the hold
+     - With the hold
+   * - 2, 2
+     - 9
+     - 1
+     - not run
+     - passes, 307,822 states
+   * - 2, 2
+     - 1
+     - 2
+     - fails
+     - passes, 329,169 states
+   * - 2, 2
+     - 2
+     - 2
+     - fails
+     - passes, 225,056 states
+   * - 2, 2
+     - 3
+     - 2
+     - fails
+     - passes, 200,329 states
+   * - 2, 2
+     - 4
+     - 2
+     - passes, 202,381 states
+     - not run
+   * - 3, 3
+     - 3
+     - 2
+     - fails
+     - passes, 221,544 states
+   * - 3, 3
+     - 4
+     - 2
+     - passes, 212,962 states
+     - not run
+   * - 4, 4
+     - 2
+     - 2
+     - fails
+     - passes, 262,928 states
+   * - 4, 4
+     - 4
+     - 2
+     - passes, 199,386 states
+     - passes, 199,386 states
+
+Without the hold, the order fails at every gap from 1 to 3 cycles with two and
+three copies and at 2 and 3 cycles with four copies (1 cycle was not run). At
+four copies and 4 cycles it holds in this model, and the equal state counts
+with and without the hold show that the hold never engages there. The runs
+took 40 seconds to about three minutes each with two threads on a machine
+that was heavily loaded, and the failing runs found their counterexample
+within three seconds.
 
 The model leaves out the gap timer and loss declarations, session commands,
-the marks and hole counts, the option lookup and the line queues of the merge.
-A rollback marks its frame's fills failed at once, and the undo ops are not
-modelled.
+the marks and hole counts, the option lookup and the other sessions' tokens in
+the merge. A rollback marks its frame's fills failed at once, and the undo ops
+are not modelled. With three frames per line the run did not finish within ten
+minutes, so a line's third frame is left out. A copy that stays parked after
+its own frame's good verdict can therefore be replayed only by the other
+line's second frame, and a hold can delay at most one later frame of its line.
 
 Findings
 --------
@@ -175,11 +264,11 @@ Findings
        failure's replays need as many cycles without a record as there are
        copies, so the gap from a verdict to the line's next record must
        exceed the parked copies per line.
-     - Open. The specification gives no frame spacing for the per-line order.
-       The frame format gives 9 cycles at the ports, one more than the 8
-       copies per line, which the model does not reach.
-     - The parking model with shorter gaps. With two copies per line (three
-       frames per line) the order fails at a gap of 3 cycles and holds at 4.
-       With three copies (a span of three, three frames per line) it holds
-       at 4. With four copies (a span of four, two frames per line) it fails
-       at 4 and holds at 5.
+     - A line's records wait ahead of the merge while its verdict, or the
+       replays queued ahead of it, wait in the deferred queue. A verdict that
+       travels with a record's fill is applied before that fill.
+     - ``fault_no_interlock`` in the parking model, at a gap of 2 cycles
+       between a verdict and the line's next record. Without the hold the
+       order fails at gaps up to 3 cycles with two and three copies per line.
+       With the hold it passes at every gap run, and ``park_short`` shows a
+       record being held.
