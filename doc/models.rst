@@ -137,12 +137,13 @@ line queue of one token. A line queue of one token is the smallest that never
 overflows at the ports' timing, and one is needed because both lines can
 complete a token in the same cycle. At this timing the hold never engages. A
 copy of the model with the invariant that no record is held passes with the
-same 307,822 states.
+same 307,822 states. The run takes about half a minute with three threads.
 
 ``make model`` also runs the model at a verdict-to-record gap of 2 cycles,
 which is no more than the parked copies per line (``park_short``). There the
 hold engages, which a cover of a held record must show, and the line queue
-needs two tokens. With one token it overflows. ``fault_no_interlock`` is the
+needs two tokens. With one token it overflows. The run explores 225,056 states
+in about half a minute with three threads. ``fault_no_interlock`` is the
 same short-gap copy without the hold, and it fails the per-line order.
 
 .. list-table::
