@@ -19,8 +19,9 @@ UNIT_TESTS := unit-common unit-rx_parse unit-seq_win unit-pos_mac unit-lot_round
 
 all: lint test elab
 
-# the sign-off checks that continuous integration adds
-signoff: coverage formal mutants
+# the sign-off checks that continuous integration adds, the longest first so
+# that make -j starts it before the short jobs fill every slot
+signoff: mutants formal coverage
 
 check-tools:
 	@for tool in verilator verilator_coverage slang gcc python3 sby yosys $(firstword $(SIM_RUN)) $(firstword $(ELAB_LINT)); do \
