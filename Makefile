@@ -4,6 +4,13 @@ SEED ?= 1
 
 include tools/tools.mk
 
+# Verilator builds go through the compiler cache where there is one, so that
+# the runtime objects and unchanged models compile once per flag set
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(BUILD_DIR)/ccache
+endif
+
 RTL_F := rtl/btw.f
 CHK_F := rtl/btw_chk.f
 MACROS_F := rtl/macros/btw_macros.f

@@ -5,10 +5,6 @@ PYTHON ?= python3
 
 mutants_build = $(abspath $(BUILD))/mutants
 
-# Every mutant build compiles the same Verilator runtime, so the compiler
-# cache keeps those objects once. Without ccache the builds are only slower.
-mutants_cache := $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DIR=$(mutants_build)/ccache)
-
 # the unit test that must catch a fault in each group of files
 mutants_tests := \
 	rtl/common/btw_fifo=unit-common-btw_fifo_tb \
@@ -86,7 +82,7 @@ mutants_draw_seq_win_files := \
 # every row must be killed by its test, apart from at most two waived rows;
 # MUTANT_IDS runs only the rows named
 mutants:
-	cd $(mutants_root) && $(mutants_cache) $(PYTHON) mutants/run.py --table mutants/table.csv \
+	cd $(mutants_root) && $(PYTHON) mutants/run.py --table mutants/table.csv \
 		--build $(mutants_build) --jobs $(MUTANT_JOBS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 mutants_draw_command = $(PYTHON) mutants/draw.py --table mutants/table.csv --seed 1 \
