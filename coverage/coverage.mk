@@ -91,7 +91,8 @@ coverage_units := \
 
 .PHONY: coverage $(coverage_models:%=coverage-model-%) $(coverage_runs:%=coverage-run-%)
 
-coverage: $(coverage_runs:%=coverage-run-%)
+# the top-level builds and runs take longest, so make -j starts them first
+coverage: $(addprefix coverage-run-,$(filter top_%,$(coverage_runs)) $(filter-out top_%,$(coverage_runs)))
 	cd $(coverage_root) && $(VERILATOR_COVERAGE) --write $(coverage_build)/merged.dat \
 		$(wildcard $(coverage_runs:%=$(coverage_build)/%.dat))
 	cd $(coverage_root) && $(VERILATOR_COVERAGE) --annotate $(coverage_build)/annotated \
