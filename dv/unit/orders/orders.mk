@@ -12,8 +12,11 @@ ORDERS_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 0 \
 	--top-module btw_orders_tb -f $(ORDERS_FILES)
 
 .PHONY: unit-orders
-unit-orders: $(ORDERS_BUILD)/coalesce/sim $(ORDERS_BUILD)/slim/sim
+# the slim model is built after the coalescing run passes, so a failing
+# mutant does not pay for it
+unit-orders: $(ORDERS_BUILD)/coalesce/sim
 	$(ORDERS_BUILD)/coalesce/sim +verilator+seed+$(ORDERS_SEED)
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(ORDERS_BUILD)/slim/sim
 	$(ORDERS_BUILD)/slim/sim +verilator+seed+$(ORDERS_SEED)
 
 $(ORDERS_BUILD)/coalesce/sim: $(ORDERS_SOURCES) $(ORDERS_FILES)

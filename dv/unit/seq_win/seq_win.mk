@@ -13,8 +13,11 @@ SEQ_WIN_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDS
 
 .PHONY: unit-seq_win
 
-unit-seq_win: $(SEQ_WIN_DIR)/default/Vtb $(SEQ_WIN_DIR)/slim/Vtb
+# the slim model is built after the default run passes, so a failing mutant
+# does not pay for it
+unit-seq_win: $(SEQ_WIN_DIR)/default/Vtb
 	$(SEQ_WIN_DIR)/default/Vtb +verilator+seed+$(SEQ_WIN_SEED)
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(SEQ_WIN_DIR)/slim/Vtb
 	$(SEQ_WIN_DIR)/slim/Vtb +verilator+seed+$(SEQ_WIN_SEED)
 
 $(SEQ_WIN_DIR)/default/Vtb: $(SEQ_WIN_SRC)
