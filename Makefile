@@ -4,6 +4,13 @@ SEED ?= 1
 
 include tools/tools.mk
 
+# Verilator builds go through the compiler cache where there is one, so that
+# the runtime objects and unchanged models compile once per flag set
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(BUILD_DIR)/ccache
+endif
+
 RTL_F := rtl/btw.f
 CHK_F := rtl/btw_chk.f
 MACROS_F := rtl/macros/btw_macros.f
@@ -19,8 +26,9 @@ UNIT_TESTS := unit-common unit-rx_parse unit-seq_win unit-pos_mac unit-lot_round
 
 all: lint test elab
 
-# the sign-off checks that continuous integration adds
-signoff: coverage formal mutants
+# the sign-off checks that continuous integration adds, the longest first so
+# that make -j starts it before the short jobs fill every slot
+signoff: mutants formal coverage
 
 check-tools:
 	@for tool in verilator verilator_coverage slang gcc python3 sby yosys $(firstword $(SIM_RUN)) $(firstword $(ELAB_LINT)); do \

@@ -1,6 +1,6 @@
 mutants_root := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BUILD ?= build
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 mutants_build = $(abspath $(BUILD))/mutants
