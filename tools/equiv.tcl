@@ -70,7 +70,14 @@ puts $job "  - [quoted [list in/$top.v in/ref.v.boxes]]"
 puts $job "verilog_design1_top: '$top'"
 puts $job "verilog_design2_top: '$top'"
 puts $job "liberty_files: [quoted $cell_libs]"
-puts $job "mode: replace"
+if {[info exists ::env(EQUIV_RESET)] && $::env(EQUIV_RESET) ne ""} {
+  lassign [split $::env(EQUIV_RESET) =] reset_name reset_value
+  puts $job "mode: reset"
+  puts $job "reset: {$reset_name: $reset_value}"
+  puts $job "reset_cycles: $::env(EQUIV_RESET_CYCLES)"
+} else {
+  puts $job "mode: replace"
+}
 puts $job "golden_x: $golden_x"
 puts $job "coarse_cells: true"
 puts $job "clock: \['clk'\]"

@@ -91,20 +91,33 @@ pnr-%: synth-unit-%
 # Equivalence against the RTL: the netlist of synth-unit for UNIT, its routed
 # netlist from make pnr with ROUTED=1, or without UNIT a new synthesis of btw_top.
 EQUIV_TOP = $(if $(UNIT),$(UNIT),btw_top)
-EQUIV_DIR = $(BUILD_DIR)/equiv/$(EQUIV_TOP)$(if $(ROUTED),-routed)
+EQUIV_DIR = $(BUILD_DIR)/equiv/$(EQUIV_TOP)$(if $(ROUTED),-routed)$(if $(EQUIV_NETLIST),-given)
 EQUIV_ROUTED = $(BUILD_DIR)/pnr/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
 
+# EQUIV_NETLIST names a unit netlist made by synth-unit elsewhere (a mutant's
+# copy of the tree), with its stages beside it, to check against this RTL.
+# EQUIV_RESET (name=value) compares both designs only from that reset, held
+# EQUIV_RESET_CYCLES cycles, instead of matching every power-up.
+EQUIV_NETLIST ?=
+EQUIV_RESET ?=
+EQUIV_RESET_CYCLES ?= 1
+EQUIV_UNIT_NETLIST = $(if $(EQUIV_NETLIST),$(abspath $(EQUIV_NETLIST)),$(if $(ROUTED),$(EQUIV_ROUTED),$(BUILD_DIR)/synth-unit/$(UNIT)/$(UNIT).v))
+EQUIV_UNIT_STAGES = $(if $(EQUIV_NETLIST),$(dir $(abspath $(EQUIV_NETLIST)))stages,$(BUILD_DIR)/synth-unit/$(UNIT)/stages)
+
 equiv: $(BUILD_DIR)/syn/flow.env $(if $(UNIT),$(if $(ROUTED),,synth-unit-$(UNIT)))
+	@test -z "$(EQUIV_NETLIST)" || test -n "$(UNIT)" || { echo "EQUIV_NETLIST needs UNIT"; exit 1; }
+	@test -z "$(EQUIV_NETLIST)" || test -f "$(EQUIV_NETLIST)" || { echo "$(EQUIV_NETLIST) is missing"; exit 1; }
 	@rm -rf $(EQUIV_DIR)
 	@mkdir -p $(EQUIV_DIR)/in
 ifneq ($(UNIT),)
-	cp -r $(BUILD_DIR)/synth-unit/$(UNIT)/sources.f $(BUILD_DIR)/synth-unit/$(UNIT)/stages $(EQUIV_DIR)/in/
-	cp $(if $(ROUTED),$(EQUIV_ROUTED),$(BUILD_DIR)/synth-unit/$(UNIT)/$(UNIT).v) $(EQUIV_DIR)/in/$(UNIT).v
+	cp -r $(BUILD_DIR)/synth-unit/$(UNIT)/sources.f $(EQUIV_UNIT_STAGES) $(EQUIV_DIR)/in/
+	cp $(EQUIV_UNIT_NETLIST) $(EQUIV_DIR)/in/$(UNIT).v
 else
 	@test -f $(RTL_F) || { echo "$(RTL_F) is missing"; exit 1; }
 	cp $(RTL_F) $(EQUIV_DIR)/in/sources.f
 	$(call syn_run,btw_top,$(EQUIV_DIR)/in/sources.f,,$(PARAMS_default:-G%=%),$(EQUIV_DIR)/in,$(EQUIV_DIR)/in/stages)
 endif
 	. $(BUILD_DIR)/syn/flow.env && SYNTH=$(SYNTH) EQUIV=$(EQUIV) \
+		EQUIV_RESET="$(EQUIV_RESET)" EQUIV_RESET_CYCLES=$(EQUIV_RESET_CYCLES) \
 		tclsh tools/equiv.tcl $(EQUIV_DIR) $(EQUIV_TOP) -f $(MACROS_F) \
 		$(if $(UNIT),-y rtl/units $(UNIT_PARAMS:%=-G%),$(PARAMS_default))
