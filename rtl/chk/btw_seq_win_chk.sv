@@ -31,7 +31,9 @@ module btw_seq_win_chk
     input btw_win_copy_t                                                       park_index,
     input btw_win_copies_t                                                     replay,
     input btw_win_copies_t                                                     replay_open,
-    input logic                                                                park_refused
+    input logic                                                                park_refused,
+    input logic            [            NumLines-1:0]                          record_held,
+    input logic            [            NumLines-1:0][                    2:0] line_push
 );
 
   logic reason_now;
@@ -87,6 +89,92 @@ module btw_seq_win_chk
   assert property (!(verdict_push && verdict_full && !verdict_pop));
   a_event_queue :
   assert property (event_count <= EventQueueCountWidth'(EventQueueDepth));
+
+  // a line queue takes no token it has no room for
+  for (genvar x = 0; x < NumLines; x++) begin : g_line_room
+    a_line_queue_room :
+    assert property (32'(line_count[x]) + 32'(line_push[x][0]) + 32'(line_push[x][1]) -
+        32'(line_push[x][2]) <= 32'(LineQueueDepth))
+    else $error("line %0d queue overflows", x);
+  end
+
+  // Verdict order at the output, counted per line. A live fill leaves 2
+  // cycles after its decision, and every verdict of its line decided before
+  // that has left by then, the last one possibly travelling with the fill. A
+  // verdict action leaves only after every replay pending on its frame,
+  // that is every replay of its line marked pending decided before it.
+  localparam int DueDepth = 16;
+
+  logic [NumLines-1:0] vrd_out;
+  logic [NumLines-1:0] live_out;
+  logic [NumLines-1:0] open_replay_out;
+
+  for (genvar x = 0; x < NumLines; x++) begin : g_order
+    int unsigned       vrd_decided;
+    int unsigned       decided_1;
+    int unsigned       decided_2;
+    int unsigned       vrd_sent;
+    int unsigned       open_decided;
+    int unsigned       open_sent;
+    int unsigned       due          [DueDepth];
+    logic        [3:0] due_head;
+    logic        [3:0] due_tail;
+
+    assign vrd_out[x] = fill_valid && (fill_item.kind == WIN_FILL ?
+        fill_item.verdict_valid && fill_item.verdict_line == x[0] : fill_item.line == x[0]);
+    assign live_out[x] = fill_valid && fill_item.kind == WIN_FILL && !fill_item.replay &&
+        fill_item.line == x[0];
+    assign open_replay_out[x] = fill_valid && fill_item.kind == WIN_FILL && fill_item.replay &&
+        fill_item.pending && fill_item.line == x[0];
+
+    a_verdict_before_next_fill :
+    assert property (live_out[x] |-> vrd_sent + 32'(vrd_out[x]) >= decided_2)
+    else
+      $error(
+          "line %0d fill ahead of a verdict of its line decided before it (%0d of %0d sent)",
+          x,
+          vrd_sent + 32'(vrd_out[x]),
+          decided_2
+      );
+
+    a_replays_before_verdict :
+    assert property (vrd_out[x] |-> due_head != due_tail && open_sent >= due[due_head])
+    else $error("line %0d verdict ahead of a replay pending on its frame", x);
+
+    a_hold_behind_verdict :
+    assert property (record_held[x] |-> vrd_decided > vrd_sent ||
+        (op.op == MRG_VRD && op.line == x[0]))
+    else $error("line %0d record held with no verdict of its line waiting", x);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        vrd_decided <= 0;
+        decided_1   <= 0;
+        decided_2   <= 0;
+        vrd_sent    <= 0;
+        open_decided <= 0;
+        open_sent   <= 0;
+        due_head    <= '0;
+        due_tail    <= '0;
+      end else begin
+        decided_1 <= vrd_decided;
+        decided_2 <= decided_1;
+        if (vrd_out[x]) begin
+          vrd_sent <= vrd_sent + 1;
+          due_head <= due_head + 1'b1;
+        end
+        if (open_replay_out[x]) open_sent <= open_sent + 1;
+        if (result.verdict && op.line != x[0]) begin
+          open_decided <= open_decided + 32'($countones(replay & replay_open));
+        end
+        if (result.verdict && op.line == x[0]) begin
+          vrd_decided <= vrd_decided + 1;
+          due[due_tail] <= open_decided;
+          due_tail <= due_tail + 1'b1;
+        end
+      end
+    end
+  end
 
   // one session per frame
   a_frame_session :
@@ -336,5 +424,14 @@ bind btw_seq_win btw_seq_win_chk u_seq_win_chk (
     .replay(replay),
     .replay_open(replay_open),
     .park_refused(op.op == MRG_REC && result.duplicate && u_core.u_op.pending_other &&
-        !u_core.u_op.pending_own && !u_core.u_op.parked_own && !u_core.u_op.rec_below)
+        !u_core.u_op.pending_own && !u_core.u_op.parked_own && !u_core.u_op.rec_below),
+    .record_held(record_held),
+    .line_push({
+      u_merge.g_line[1].u_queue.pop_slot,
+      u_merge.g_line[1].u_queue.push_second_valid,
+      u_merge.g_line[1].u_queue.push_first_valid,
+      u_merge.g_line[0].u_queue.pop_slot,
+      u_merge.g_line[0].u_queue.push_second_valid,
+      u_merge.g_line[0].u_queue.push_first_valid
+    })
 );

@@ -49,8 +49,10 @@ module btw_seq_win
   logic                                             replay_lookup;
   logic            [ OptIdWidth-1:0]                replay_opt_id;
 
-  // the verdict-order interlock is not built yet
-  assign record_hold = '0;
+  // The verdict-order interlock: a line's records wait in its line queue
+  // while a verdict of that line decided before them could not be sent by
+  // the time their fill leaves. The deferred queue's state decides it, from
+  // flops and the op register only.
 
   // cycles in which a line's record waits on the interlock
   for (genvar line = 0; line < NumLines; line++) begin : g_held
@@ -153,6 +155,8 @@ module btw_seq_win
       .clk          (clk),
       .rst_n        (rst_n),
       .record_slot  (op.op == MRG_REC),
+      .verdict_slot (op.op == MRG_VRD),
+      .slot_line    (op.line),
       .fill_push    (result.accept),
       .fill_item    (fill_item),
       .park_push    (result.park),
@@ -166,7 +170,8 @@ module btw_seq_win
       .replay_lookup(replay_lookup),
       .replay_opt_id(replay_opt_id),
       .out_valid    (fill.valid),
-      .out_item     (fill.item)
+      .out_item     (fill.item),
+      .record_hold  (record_hold)
   );
 
   btw_win_evq u_evq (

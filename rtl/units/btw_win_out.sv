@@ -5,6 +5,8 @@ module btw_win_out
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             record_slot,
+    input  logic                             verdict_slot,
+    input  logic                             slot_line,
     input  logic                             fill_push,
     input  btw_win_item_t                    fill_item,
     input  logic                             park_push,
@@ -18,7 +20,8 @@ module btw_win_out
     output logic                             replay_lookup,
     output logic            [OptIdWidth-1:0] replay_opt_id,
     output logic                             out_valid,
-    output btw_win_item_t                    out_item
+    output btw_win_item_t                    out_item,
+    output logic            [  NumLines-1:0] record_hold
 );
 
   localparam int CopyAddrWidth = $clog2(NumLines * ParkPerLine);
@@ -212,6 +215,103 @@ module btw_win_out
     fill_with_verdict.verdict_valid = ride;
     fill_with_verdict.verdict_good = ride && next_verdict.kind == WIN_COMMIT;
     fill_with_verdict.verdict_line = ride && next_verdict.line;
+  end
+
+  // Verdict-order interlock. A line's record in the merge slot of the next
+  // cycle is in order when every verdict of its line decided before it has
+  // been sent by then, the last one possibly travelling with the record's
+  // fill. Verdicts that went straight out or sit in the next register are
+  // sent in this cycle (a verdict there never waits). What can remain are
+  // the verdicts queued in the deferred queue: the record may go when there
+  // is none, or when the only one is the queue's head verdict and the next
+  // register is free to load it in this cycle, so that it travels with the
+  // record. A verdict of the line in the merge slot now that cannot go
+  // straight out is queued, and holds the line as well. Everything here is
+  // kept in flops a cycle ahead, so that the hold is a few gates from them.
+  localparam int DeferPtrWidth = $clog2(VerdictQueueDepth);
+  localparam int LineVrdWidth = $clog2(VerdictQueueDepth + 1);
+
+  logic [VerdictQueueDepth-1:0]                    shadow_verdict;
+  logic [VerdictQueueDepth-1:0]                    shadow_line;
+  logic [    DeferPtrWidth-1:0]                    shadow_head;
+  logic [    DeferPtrWidth-1:0]                    shadow_tail;
+  logic [     LineVrdWidth-1:0]                    shadow_count;
+  logic [     LineVrdWidth-1:0]                    shadow_count_next;
+  logic [     NumLines-1:0][LineVrdWidth-1:0]      queued_vrd;
+  logic [     NumLines-1:0][LineVrdWidth-1:0]      queued_vrd_next;
+  logic [     NumLines-1:0]                        none_queued_q;
+  logic [     NumLines-1:0]                        one_queued_q;
+  logic [     NumLines-1:0]                        head_vrd_q;
+  logic                                            busy_q;
+  logic                                            next_replay_q;
+  logic                                            first_verdict;
+  logic                                            first_line;
+  logic                                            sent_next;
+  logic                                            next_valid_next;
+  logic                                            next_replay_next;
+
+  // verdict bit and line of each deferred entry, beside the queue
+  always_ff @(posedge clk) begin
+    if (defer_push) begin
+      shadow_verdict[shadow_tail] <= defer_in.verdict;
+      shadow_line[shadow_tail]    <= defer_in.line;
+    end
+  end
+
+  assign shadow_count_next = shadow_count + LineVrdWidth'(defer_push) - LineVrdWidth'(defer_pop);
+
+  // the head entry after this cycle
+  always_comb begin
+    logic [DeferPtrWidth-1:0] ptr;
+    logic                     from_queue;
+    ptr = defer_pop ? shadow_head + 1'b1 : shadow_head;
+    from_queue = defer_pop ? shadow_count >= LineVrdWidth'(2) : shadow_count != '0;
+    first_verdict = from_queue ? shadow_verdict[ptr] : defer_in.verdict;
+    first_line = from_queue ? shadow_line[ptr] : defer_in.line;
+  end
+
+  assign sent_next = defer_pop ? 1'b0 : next_load && head_verdict_left ? 1'b1 : head_verdict_sent;
+  assign next_valid_next = load || (next_valid && !next_take);
+  assign next_replay_next = load ? load_replay : next_replay;
+
+  // verdicts of each line queued and not yet loaded into the next register
+  for (genvar x = 0; x < NumLines; x++) begin : g_queued
+    assign queued_vrd_next[x] = queued_vrd[x] +
+        LineVrdWidth'(defer_push && defer_in.verdict && defer_in.line == x[0]) -
+        LineVrdWidth'(next_load && head_verdict_left && defer_head.line == x[0]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_head   <= '0;
+      shadow_tail   <= '0;
+      shadow_count  <= '0;
+      queued_vrd    <= '0;
+      none_queued_q <= '1;
+      one_queued_q  <= '0;
+      head_vrd_q    <= '0;
+      busy_q        <= 1'b0;
+      next_replay_q <= 1'b0;
+    end else begin
+      shadow_head  <= shadow_head + DeferPtrWidth'(defer_pop);
+      shadow_tail  <= shadow_tail + DeferPtrWidth'(defer_push);
+      shadow_count <= shadow_count_next;
+      queued_vrd   <= queued_vrd_next;
+      for (int x = 0; x < NumLines; x++) begin
+        none_queued_q[x] <= queued_vrd_next[x] == '0;
+        one_queued_q[x]  <= queued_vrd_next[x] == LineVrdWidth'(1);
+        head_vrd_q[x]    <= shadow_count_next != '0 && first_verdict && !sent_next &&
+            first_line == x[0];
+      end
+      busy_q        <= shadow_count_next != '0 || next_valid_next;
+      next_replay_q <= next_valid_next && next_replay_next;
+    end
+  end
+
+  for (genvar x = 0; x < NumLines; x++) begin : g_hold
+    assign record_hold[x] =
+        !(none_queued_q[x] || (one_queued_q[x] && head_vrd_q[x] && !(next_replay_q && record_slot)))
+        || (verdict_slot && slot_line == x[0] && busy_q);
   end
 
   // records keep their slot, and deferred items use the others

@@ -9,8 +9,8 @@ package btw_win_pkg;
   localparam int ParkIdxWidth = $clog2(ParkPerLine);
 
   // merge queues
-  localparam int StampWidth = 3;
-  localparam int LineQueueDepth = 4;
+  localparam int StampWidth = 4;
+  localparam int LineQueueDepth = 8;
   localparam int LineQueueCountWidth = $clog2(LineQueueDepth + 1);
 
   // output queues

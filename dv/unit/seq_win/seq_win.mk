@@ -1,7 +1,10 @@
 # unit bench of the sequence window, run from the repository root
 BUILD ?= build
 SEQ_WIN_DIR := $(BUILD)/unit-seq_win
+# seeds of the default build's run, whose random scenarios differ by seed;
+# 7 is a seed on which the verdict order broke before the interlock
 SEQ_WIN_SEED ?= 1
+SEQ_WIN_SEEDS ?= $(SEQ_WIN_SEED) 7
 SEQ_WIN_SRC := $(shell sed -n 's/^\([a-z].*\.svh\?\)$$/\1/p' dv/unit/seq_win/seq_win.f) \
 	dv/unit/seq_win/seq_win_scenarios.svh
 
@@ -11,11 +14,21 @@ SEQ_WIN_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDS
 	-Wno-DECLFILENAME -j 0 --output-split 4000 -CFLAGS -O1 \
 	--top-module tb -f dv/unit/seq_win/seq_win.f
 
-.PHONY: unit-seq_win
+.PHONY: unit-seq_win unit-seq_win-seeds
 
 unit-seq_win: $(SEQ_WIN_DIR)/default/Vtb $(SEQ_WIN_DIR)/slim/Vtb
-	$(SEQ_WIN_DIR)/default/Vtb +verilator+seed+$(SEQ_WIN_SEED)
+	@set -e; for seed in $(SEQ_WIN_SEEDS); do \
+	  echo "unit-seq_win: default build, seed $$seed"; \
+	  $(SEQ_WIN_DIR)/default/Vtb +verilator+seed+$$seed; \
+	done
 	$(SEQ_WIN_DIR)/slim/Vtb +verilator+seed+$(SEQ_WIN_SEED)
+
+# every seed from 1 to 10 of the default build
+unit-seq_win-seeds: $(SEQ_WIN_DIR)/default/Vtb
+	@set -e; for seed in 1 2 3 4 5 6 7 8 9 10; do \
+	  echo "unit-seq_win: default build, seed $$seed"; \
+	  $(SEQ_WIN_DIR)/default/Vtb +verilator+seed+$$seed; \
+	done
 
 $(SEQ_WIN_DIR)/default/Vtb: $(SEQ_WIN_SRC)
 	mkdir -p $(SEQ_WIN_DIR)/default

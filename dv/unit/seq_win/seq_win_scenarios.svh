@@ -331,7 +331,8 @@ endtask
 
 // random traffic on both lines; bursts leave quiet time for the timer
 task automatic sc_random(string name, int frames, int sessions, int loss, int dup, int reorder,
-                         int fail_pct, longint period, bit resend, int cut = 0);
+                         int fail_pct, longint period, bit resend, int cut = 0, int gap = 6,
+                         bit port_timing = 1'b0);
   send_t sends     [   NumLines] [$];
   send_t late      [   NumLines] [$];
   int    late_at   [   NumLines] [$];
@@ -404,10 +405,10 @@ task automatic sc_random(string name, int frames, int sessions, int loss, int du
       int x = sent[1] >= sends[1].size() || (sent[0] < sends[0].size() && t[0] <= t[1]) ? 0 : 1;
       send_t s = sends[x][sent[x]];
       int spacing = $urandom_range(99, 0) < 80 ? 4 : $urandom_range(7, 5);
-      int tail = $urandom_range(99, 0) < 5 ? 0 : $urandom_range(4, 2);
+      int tail = $urandom_range(99, 0) < 5 ? (port_timing ? 1 : 0) : $urandom_range(4, 2);
       if (s.count == 1 && tail == 0) tail = 2;
       t[x] = frame(x[0], t[x], s.s, s.first, s.count, s.good, spacing, tail) +
-          $urandom_range(14, 6);
+          $urandom_range(gap + 8, gap);
       sent[x]++;
       // a resync goes out once a line has passed the frame it followed
       while (pending_cmds.size() != 0 && resync_at[0] <= s.index) begin
@@ -428,6 +429,10 @@ task automatic sc_random(string name, int frames, int sessions, int loss, int du
     end
   end
   run(period, cut);
+  // at the timing of the ports a record waits on the interlock for one
+  // cycle at most (see sc_port_corner)
+  if (port_timing && hold_worst > 1)
+    fail($sformatf("a record held %0d cycles at port timing", hold_worst));
   finish(name);
 endtask
 
@@ -750,6 +755,73 @@ task automatic sc_raised_mark_hole();
   finish("hole below a mark raised by committed replays");
 endtask
 
+// A line's verdict queued behind the other line's rollback and its 8
+// replays, with that line's next records 1 to 8 cycles after its verdict,
+// closer than the ports allow. The interlock holds those records until the
+// verdict has left; the model checks the order, and that every record and
+// replay comes out.
+task automatic sc_hold_engages();
+  int   t = 10;
+  seq_t n = 120000;
+  int   fills_before = fills_seen;
+  int   accepted = 0;
+  int   replayed = 0;
+  command(0, SES_ENABLE, 2, n);
+  for (int first = 0; first < NumLines; first++) begin
+    for (int d = 1; d <= 2; d++) begin
+      for (int g = 1; g <= 8; g++) begin
+        bit x = first[0];
+        // Line B's last copy 2 cycles behind line A meets line A's verdict,
+        // which goes first on the tie, so that copy is accepted and the
+        // other 7 are replayed. Otherwise all 8 are parked and replayed.
+        int late = first == 0 && d == 2 ? 1 : 0;
+        int verdict_x = frame(x, t, 2, n, 8, 1'b0);
+        int verdict_y = frame(!x, t + d, 2, n, 8);
+        accepted += 24 + late;
+        replayed += 8 - late;
+        void'(frame(x, verdict_x + 9, 2, n + 8, 8));
+        void'(frame(!x, verdict_y + g, 2, n + 16, 8));
+        t += 120;
+        n += 24;
+      end
+    end
+  end
+  run(0);
+  if (hold_engaged == 0) fail("the interlock never held a record");
+  if (fills_seen - fills_before != strobes[CNT_WIN_ACCEPTED])
+    fail($sformatf("%0d live fills out, expected %0d", fills_seen - fills_before,
+                   strobes[CNT_WIN_ACCEPTED]));
+  if (strobes[CNT_WIN_ACCEPTED] != accepted)
+    fail($sformatf("%0d records accepted, expected %0d", strobes[CNT_WIN_ACCEPTED], accepted));
+  if (strobes[CNT_WIN_REPLAYED] != replayed)
+    fail($sformatf("%0d replays, expected %0d", strobes[CNT_WIN_REPLAYED], replayed));
+  finish("records held behind their line's verdict, next records 1 to 8 cycles after it");
+endtask
+
+// The corner of the ports' timing in which the interlock engages. Line B's
+// frame fails with 8 copies parked on line A, line A's copy trails it by k
+// cycles and its last record meets line B's verdict, which waits a slot. Line
+// A's verdict, one cycle after its last record, waits a slot behind it, and
+// line B's next record, 9 cycles after its verdict, takes the slot of the
+// last replay. Line A's next record, 9 cycles after its verdict, reaches the
+// merge one slot before that verdict has left, and waits one cycle.
+task automatic sc_port_corner();
+  int   t = 10;
+  seq_t n = 130000;
+  command(0, SES_ENABLE, 3, n);
+  for (int k = 1; k <= 4; k++) begin
+    int verdict_b = frame(LineB, t, 3, n, 8, 1'b0, 4, k);
+    int verdict_a = frame(LineA, t + k, 3, n, 8, 1'b1, 4, 1);
+    void'(frame(LineB, verdict_b + 9, 3, n + 8, 8));
+    void'(frame(LineA, verdict_a + 9, 3, n + 16, 8));
+    t += 120;
+    n += 24;
+  end
+  run(0);
+  if (hold_worst > 1) fail($sformatf("a record held %0d cycles at port timing", hold_worst));
+  finish("verdict two slots behind 8 replays at the ports' timing");
+endtask
+
 task automatic run_all();
   sc_in_order();
   sc_commands();
@@ -783,4 +855,11 @@ task automatic run_all();
   sc_first_cycle();
   sc_random("random with the gap timer", 240, 4, 8, 3, 5, 5, 300, 1'b0);
   sc_random("random, heavy loss and failures", 300, 2, 20, 10, 15, 20, 0, 1'b1);
+  // after the scenarios above, so that their random streams stay those of
+  // the bench before the interlock for the same seed
+  if (LineBEnable) begin
+    sc_hold_engages();
+    sc_port_corner();
+  end
+  sc_random("random at port timing", 400, 2, 15, 5, 10, 25, 0, 1'b1, 0, 9, 1'b1);
 endtask

@@ -449,8 +449,11 @@ package seq_win_tb_pkg;
     endfunction
 
     // chooses the op for the merge slot of the next cycle
+    // A line whose record waits on the verdict-order interlock (hold) gives
+    // the slot to the other line; its verdicts still go.
     function step_t merge(int cycle, token_t arrivals[$], bit ses_valid, btw_ses_cmd_t cmd,
-                          bit [NumSessions-1:0] lost_request, output bit ready);
+                          bit [NumSessions-1:0] lost_request, output bit ready,
+                          input bit [NumLines-1:0] hold = '0);
       step_t next;
       int line = -1;
       next.kind = STEP_IDLE;
@@ -461,6 +464,7 @@ package seq_win_tb_pkg;
       end
       for (int x = 0; x < NumLines; x++) begin
         if (queue[x].size() == 0) continue;
+        if (hold[x] && !queue[x][0].is_vrd) continue;
         if (line < 0 || queue[x][0].arrival < queue[line][0].arrival) begin
           line = x;
         end

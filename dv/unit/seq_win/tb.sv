@@ -10,6 +10,11 @@ module tb #(
   } timed_cmd_t;
 
   localparam int VerdictWait = 8;
+  // longest wait of a record on the interlock, in cycles, at the ports'
+  // record rate with any gap from a verdict to its line's next record: 8
+  // replays ahead of the verdict, up to 3 of their slots taken by the other
+  // line's records, and the verdict's own slot
+  localparam int HoldBound = 12;
 
   logic                          clk;
   logic                          rst_n;
@@ -79,6 +84,14 @@ module tb #(
   int                             ordered_out;
   bit            [OptIdWidth-1:0] replay_lookups  [int];
   btw_win_item_t                  got;
+  int                             held_run        [   NumLines];
+  int                             hold_engaged;
+  int                             hold_cycles;
+  int                             hold_worst;
+  int                             queue_worst;
+  int                             total_holds;
+  int                             total_hold_worst;
+  int                             total_queue_worst;
 
   function automatic void fail(string what);
     $display("ERROR cycle %0d: %s", cycle, what);
@@ -258,6 +271,8 @@ module tb #(
     bit [NumSessions-1:0] request;
     bit [WinCounters-1:0] want_count;
     bit want_lookup;
+    bit [NumLines-1:0] hold;
+    bit [NumLines-1:0] held_now;
 
     // lookups, one per record in the merge slot; a replay looks up in a cycle
     // without one, OptLookupLatency cycles ahead of its item
@@ -384,8 +399,56 @@ module tb #(
     if (must_release.exists(c) && gap_inhibit !== 1'b0) fail("inhibit not released in time");
     model.reason.delete(c - 1);
 
+    // The verdict-order interlock. The model does not time the deferred
+    // items, so it takes the hold as the merge's choice and checks that it
+    // is due: a record waits only while a verdict of its line, decided
+    // before it, has not reached the output, and not for longer than a
+    // bound. The order and the fills that follow are the model's own.
+    hold = u_dut.record_hold;
     arrivals(c, tokens);
-    model.step = model.merge(c, tokens, ses.valid, ses.cmd, request, ready);
+    for (int x = 0; x < NumLines; x++) begin
+      bit due = 1'b0;
+      bit record_first = 1'b0;
+      bit any = 1'b0;
+      // the line's first token, waiting or arriving in this cycle
+      if (model.queue[x].size() != 0) begin
+        any = 1'b1;
+        record_first = !model.queue[x][0].is_vrd;
+      end else begin
+        foreach (tokens[k]) begin
+          if (!any && tokens[k].line == x) begin
+            any = 1'b1;
+            record_first = !tokens[k].is_vrd;
+          end
+        end
+      end
+      foreach (model.ordered[k]) begin
+        if (!model.ordered[k].item.replay && model.ordered[k].item.line == x[0]) due = 1'b1;
+      end
+      if (hold[x] !== 1'b0 && hold[x] !== 1'b1) fail($sformatf("line %0d hold unknown", x));
+      held_now[x] = hold[x] && any && record_first;
+      if (held_now[x] && !due) fail($sformatf("line %0d record held with no verdict due", x));
+      if (held_now[x]) begin
+        if (held_run[x] == 0) hold_engaged++;
+        held_run[x]++;
+        hold_cycles++;
+        if (held_run[x] > hold_worst) hold_worst = held_run[x];
+        if (held_run[x] > HoldBound) begin
+          fail($sformatf("line %0d record held for more than %0d cycles", x, HoldBound));
+          held_run[x] = 0;
+        end
+      end else begin
+        held_run[x] = 0;
+      end
+    end
+
+    model.step = model.merge(c, tokens, ses.valid, ses.cmd, request, ready, hold);
+    for (int x = 0; x < NumLines; x++) begin
+      if (model.queue[x].size() > queue_worst) queue_worst = model.queue[x].size();
+      if (model.queue[x].size() > btw_win_pkg::LineQueueDepth) begin
+        fail($sformatf("line %0d holds %0d tokens in the merge", x, model.queue[x].size()));
+      end
+    end
     checks++;
     if (ses.ready !== ready)
       fail($sformatf("session command ready %0b, expected %0b", ses.ready, ready));
@@ -396,6 +459,7 @@ module tb #(
     int last;
     model = new(period);
     replays_seen = 0;
+    held_run = '{default: 0};
     low_since = -1;
     dropped_early = 1'b0;
     ordered_out = 0;
@@ -455,12 +519,21 @@ module tb #(
           strobes[CNT_WIN_REPLAYED], strobes[CNT_WIN_LOST], strobes[CNT_WIN_STALE],
           strobes[CNT_WIN_DISABLED]);
       $display("  rollbacks %0d, early releases %0d, events %p", rollbacks, early, kinds);
+      $display("  interlock: %0d holds, %0d cycles, longest %0d; line queue at most %0d",
+               hold_engaged, hold_cycles, hold_worst, queue_worst);
     end else begin
       failed++;
       failed_names.push_back(name);
       $display("FAIL %s", name);
     end
     scenario_errors = errors;
+    total_holds += hold_engaged;
+    if (hold_worst > total_hold_worst) total_hold_worst = hold_worst;
+    if (queue_worst > total_queue_worst) total_queue_worst = queue_worst;
+    hold_engaged = 0;
+    hold_cycles = 0;
+    hold_worst = 0;
+    queue_worst = 0;
     strobes = '{default: 0};
     kinds.delete();
     rollbacks = 0;
@@ -483,6 +556,8 @@ module tb #(
     $display("checks %0d, fills %0d, last-hole releases %0d (worst %0d cycles, %0d over 2)",
              checks, fills_seen, releases, release_worst, release_slow);
     $display("last-hole records behind more than two merge slots, not checked: %0d", beyond_reach);
+    $display("interlock holds %0d (longest %0d cycles), line queue at most %0d of %0d",
+             total_holds, total_hold_worst, total_queue_worst, btw_win_pkg::LineQueueDepth);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "failed: %p", failed_names);
     $finish;
