@@ -190,6 +190,7 @@ module btw_win_core
       park_q        <= '0;
       fwd_advance_q <= '0;
       fwd_slot_q    <= '0;
+      ses_sel_q     <= '0;
       gap_inhibit   <= 1'b0;
       session_state <= '0;
     end else begin
@@ -201,6 +202,7 @@ module btw_win_core
       end
       fwd_advance_q <= advance;
       fwd_slot_q    <= slot;
+      ses_sel_q     <= ses_sel_d;
       gap_inhibit   <= any_reason && !early;
       for (int s = 0; s < NumSessions; s++) begin
         if (!ses_d[s].enabled) session_state[s] <= SES_STATE_DISABLED;
@@ -217,7 +219,6 @@ module btw_win_core
     park_mask_q  <= park_mask_d;
     open_mask_q  <= open_mask_d;
     lost_range_q <= lost_range;
-    ses_sel_q    <= ses_sel_d;
     row_sel_q    <= row_sel_d;
     for (int s = 0; s < NumSessions; s++) begin
       if (row_write && slot == SlotWidth'(s)) rows_q[s] <= row_next;
