@@ -12,12 +12,15 @@ module btw_win_early_chk
     input btw_win_frame_t [   NumLines-1:0]                 frame,
     input logic                                             take_token,
     input logic                                             take_line,
-    input logic           [   NumLines-1:0][StampWidth-1:0] head_age
+    input logic           [   NumLines-1:0][StampWidth-1:0] head_age,
+    input logic           [   NumLines-1:0]                 record_hold
 );
 
   logic                  reason_now;
   logic                  clears;
   logic [StampWidth-1:0] waited;
+  logic                  waited_on_hold;
+  logic [  NumLines-1:0] hold_seen;
 
   // reasons in the state before the op in the merge slot
   always_comb begin
@@ -36,6 +39,20 @@ module btw_win_early_chk
     else waited <= take_token ? head_age[take_line] : '0;
   end
 
+  // a line held by the interlock since its head token was taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_seen      <= '0;
+      waited_on_hold <= 1'b0;
+    end else begin
+      for (int line = 0; line < NumLines; line++) begin
+        if (take_token && int'(take_line) == line) hold_seen[line] <= record_hold[line];
+        else hold_seen[line] <= hold_seen[line] || record_hold[line];
+      end
+      waited_on_hold <= take_token && (hold_seen[take_line] || record_hold[take_line]);
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -47,12 +64,16 @@ module btw_win_early_chk
   assert property ($past(!gap_inhibit && reason_now) |-> $past(clears) || clears);
 
   // down 2 cycles after the clearing record reached the window, which a
-  // record taken on arrival meets without an early release
+  // record taken on arrival meets without an early release. A record held
+  // by the interlock may release it later.
   a_resume_one_wait :
-  assert property (clears && waited == StampWidth'(1) |-> !gap_inhibit);
+  assert property (clears && waited == StampWidth'(1) && !waited_on_hold |-> !gap_inhibit);
 
-  a_resume_two_waits :
-  assert property (clears && waited == StampWidth'(2) |-> !gap_inhibit && $past(!gap_inhibit));
+  // Only the first held token is predicted, which holds the figure above
+  // because at the ports a record waits at most one merge slot. A line held
+  // by the interlock is exempt.
+  a_record_one_wait :
+  assert property (op_kind == MRG_REC && !waited_on_hold |-> waited <= StampWidth'(1));
 
 endmodule
 
@@ -67,5 +88,6 @@ bind btw_seq_win btw_win_early_chk u_win_early_chk (
     .frame      (u_core.frame_q),
     .take_token (u_merge.take_token),
     .take_line  (u_merge.take_line),
-    .head_age   (u_merge.head_age)
+    .head_age   (u_merge.head_age),
+    .record_hold(record_hold)
 );

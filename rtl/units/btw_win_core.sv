@@ -174,10 +174,7 @@ module btw_win_core
       .frame_q    (frame_q),
       .frame_d    (frame_d),
       .pend_mask_q(pend_mask_q),
-      .pend_mask_d(pend_mask_d),
       .park_mask_q(park_mask_q),
-      .park_mask_d(park_mask_d),
-      .park_d     (park_d),
       .held       (held),
       .record_hold(record_hold),
       .early      (early)
