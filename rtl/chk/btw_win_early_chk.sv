@@ -21,6 +21,11 @@ module btw_win_early_chk
   logic [StampWidth-1:0] waited;
   logic                  waited_on_hold;
   logic [  NumLines-1:0] hold_seen;
+  bit                    port_paced;
+
+  // a bench that drives the window faster than the ports turns the wait
+  // bound off with +window_unpaced
+  initial port_paced = !$test$plusargs("window_unpaced");
 
   // reasons in the state before the op in the merge slot
   always_comb begin
@@ -73,7 +78,8 @@ module btw_win_early_chk
   // because at the ports a record waits at most one merge slot. A line held
   // by the interlock is exempt.
   a_record_one_wait :
-  assert property (op_kind == MRG_REC && !waited_on_hold |-> waited <= StampWidth'(1));
+  assert property (port_paced && op_kind == MRG_REC && !waited_on_hold |->
+      waited <= StampWidth'(1));
 
 endmodule
 
