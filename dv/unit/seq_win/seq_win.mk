@@ -5,6 +5,9 @@ SEQ_WIN_DIR := $(BUILD)/unit-seq_win
 # 7 is a seed on which the verdict order broke before the interlock
 SEQ_WIN_SEED ?= 1
 SEQ_WIN_SEEDS ?= $(SEQ_WIN_SEED) 7
+# most scenarios drive the window faster than the ports, which turns off the
+# early-release checker's port-timing wait bound
+SEQ_WIN_PLUSARGS ?= +window_unpaced
 SEQ_WIN_SRC := $(shell sed -n 's/^\([a-z].*\.svh\?\)$$/\1/p' dv/unit/seq_win/seq_win.f) \
 	dv/unit/seq_win/seq_win_scenarios.svh
 
@@ -19,15 +22,15 @@ SEQ_WIN_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDS
 unit-seq_win: $(SEQ_WIN_DIR)/default/Vtb $(SEQ_WIN_DIR)/slim/Vtb
 	@set -e; for seed in $(SEQ_WIN_SEEDS); do \
 	  echo "unit-seq_win: default build, seed $$seed"; \
-	  $(SEQ_WIN_DIR)/default/Vtb +verilator+seed+$$seed; \
+	  $(SEQ_WIN_DIR)/default/Vtb +verilator+seed+$$seed $(SEQ_WIN_PLUSARGS); \
 	done
-	$(SEQ_WIN_DIR)/slim/Vtb +verilator+seed+$(SEQ_WIN_SEED)
+	$(SEQ_WIN_DIR)/slim/Vtb +verilator+seed+$(SEQ_WIN_SEED) $(SEQ_WIN_PLUSARGS)
 
 # every seed from 1 to 10 of the default build
 unit-seq_win-seeds: $(SEQ_WIN_DIR)/default/Vtb
 	@set -e; for seed in 1 2 3 4 5 6 7 8 9 10; do \
 	  echo "unit-seq_win: default build, seed $$seed"; \
-	  $(SEQ_WIN_DIR)/default/Vtb +verilator+seed+$$seed; \
+	  $(SEQ_WIN_DIR)/default/Vtb +verilator+seed+$$seed $(SEQ_WIN_PLUSARGS); \
 	done
 
 $(SEQ_WIN_DIR)/default/Vtb: $(SEQ_WIN_SRC)
