@@ -637,7 +637,9 @@ task automatic sc_commands_parked();
   finish("session commands while copies are parked");
 endtask
 
-// the last hole's record waiting in the merge behind other tokens
+// the last hole's record waiting in the merge behind other tokens. The early
+// release predicts only the first held token, so a record two slots behind
+// releases the inhibit one cycle later than one taken on arrival.
 task automatic sc_early_waits();
   command(0, SES_ENABLE, 2, 3100);
   command(0, SES_ENABLE, 3, 8100);
@@ -650,7 +652,7 @@ task automatic sc_early_waits();
   void'(frame(LineA, 60, 2, 3103, 1));
   void'(frame(LineA, 80, 3, 8100, 1, 1'b1, 4, 0));
   void'(frame(LineB, 80, 2, 3102, 1));
-  must_release[82] = 1'b1;
+  must_release[83] = 1'b1;
   // line A's second queued token, behind its own record and verdict
   void'(frame(LineA, 100, 2, 3105, 1));
   void'(frame(LineA, 120, 3, 8101, 1, 1'b1, 4, 0));
@@ -661,13 +663,13 @@ task automatic sc_early_waits();
   void'(frame(LineA, 150, 2, 3107, 1));
   void'(frame(LineA, 170, 3, 8102, 1, 1'b1, 4, 0));
   void'(frame(LineB, 170, 2, 3106, 1));
-  must_release[172] = 1'b1;
+  must_release[173] = 1'b1;
   // two slots behind line A's record of its own session and that frame's
   // failed verdict
   void'(frame(LineA, 190, 2, 3109, 1));
   void'(frame(LineA, 210, 2, 3110, 1, 1'b0, 4, 0));
   void'(frame(LineB, 210, 2, 3108, 1));
-  must_release[212] = 1'b1;
+  must_release[213] = 1'b1;
   run(0);
   finish("last hole's record waiting behind other tokens");
 endtask

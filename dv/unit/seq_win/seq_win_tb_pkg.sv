@@ -436,7 +436,10 @@ package seq_win_tb_pkg;
         releases++;
         if (latency > release_worst) release_worst = latency;
         if (latency > 2) release_slow++;
-        if (latency > 2 && waited <= 3) begin
+        // The early release predicts the first held token, so a record taken
+        // on arrival or after one slot releases it within 2 cycles, and one
+        // that waited two slots within 3
+        if ((latency > 2 && waited <= 2) || (latency > 3 && waited == 3)) begin
           $display(
               "ERROR cycle %0d: inhibit for session %0d released %0d cycles after the record%s",
               cycle, s, latency, blocked ? " (behind an op of its session)" : "");
