@@ -9,13 +9,24 @@ package btw_pkg;
 
   // feed geometry
   localparam int NumLines = 2;
-  localparam int NumSessions = 8;
   localparam int SlotWidth = 3;
   localparam int SeqWidth = 64;
-  localparam int WindowSize = 512;
-  localparam int MaxRecords = 8;
   localparam int RecordBytes = 32;
   localparam int FeedHeaderBytes = 16;
+
+  // The window's proof runs at a reduced geometry, selected by this define.
+  // Every build ships with the full sizes.
+`ifdef BTW_SMALL_WINDOW
+  localparam int NumSessions = 2;
+  localparam int WindowSize = 16;
+  localparam int MaxRecords = 4;
+  localparam int ParkPerLine = 2;
+`else
+  localparam int NumSessions = 8;
+  localparam int WindowSize = 512;
+  localparam int MaxRecords = 8;
+  localparam int ParkPerLine = 8;
+`endif
 
   // tables
   localparam int NumOptions = 16384;
@@ -46,7 +57,6 @@ package btw_pkg;
   localparam int UndoPerLine = 16;
   localparam int UndoEntries = NumLines * UndoPerLine;
   localparam int UndoIdxWidth = $clog2(UndoEntries);
-  localparam int ParkPerLine = 8;
   localparam int CmdQueueDepth = 8;
   localparam int EvtQueueDepth = 64;
   localparam int EvtCriticalReserve = 16;
