@@ -8,5 +8,6 @@ rtl/chk/btw_opt_tbl_chk.sv
 rtl/chk/btw_pos_mac_chk.sv
 rtl/chk/btw_rx_parse_chk.sv
 rtl/chk/btw_seq_win_chk.sv
+rtl/chk/btw_seq_win_prop_chk.sv
 rtl/chk/btw_win_early_chk.sv
 rtl/chk/btw_tx_build_chk.sv

@@ -22,6 +22,7 @@ rtl/units/btw_win_evq.sv
 rtl/units/btw_seq_win.sv
 rtl/chk/btw_seq_win_chk.sv
 rtl/chk/btw_win_early_chk.sv
+rtl/chk/btw_seq_win_prop_chk.sv
 +incdir+dv/unit/seq_win
 dv/unit/seq_win/seq_win_tb_pkg.sv
 dv/unit/seq_win/tb.sv

@@ -1,0 +1,249 @@
+module btw_seq_win_prop_chk
+  import btw_pkg::*;
+  import btw_win_pkg::*;
+(
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              fill_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // whole structs, of which a few fields are read
+    input btw_win_item_t                                     fill_item,
+    input btw_win_op_t                                       op,
+    input btw_win_result_t                                   result,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                              gap_inhibit,
+    input btw_win_copies_t                                   replay_open,
+    input btw_win_ses_t    [NumSessions-1:0]                 ses,
+    input logic            [NumSessions-1:0][WindowSize-1:0] rows,
+    input btw_win_frame_t  [   NumLines-1:0]                 frame,
+    input logic            [   NumLines-1:0]                 head_valid,
+    input logic            [   NumLines-1:0]                 pop
+);
+
+  // a line queue's head enters the merge slot within this many cycles
+  localparam int QueueBound = 2;
+
+  localparam int CountWidth = 16;
+
+  typedef logic [SlotWidth+SeqWidth+CountWidth-1:0] number_key_t;
+
+  logic                                   out_ride;
+  logic                                   out_live;
+  logic                                   out_fill;
+  logic [   NumLines-1:0]                 out_verdict;
+  logic [   NumLines-1:0]                 out_pending_replay;
+  logic [   NumLines-1:0]                 decided;
+  logic [   NumLines-1:0][CountWidth-1:0] replays_decided;
+  logic [   NumLines-1:0][CountWidth-1:0] verdicts_decided;
+  logic [   NumLines-1:0][CountWidth-1:0] verdicts_out;
+  logic [   NumLines-1:0][CountWidth-1:0] verdicts_out_now;
+  logic [   NumLines-1:0][CountWidth-1:0] replays_owed;
+  logic [   NumLines-1:0][CountWidth-1:0] replays_out;
+  logic [   NumLines-1:0][CountWidth-1:0] replays_due;
+  logic [   NumLines-1:0]                 snap_empty;
+  logic [NumSessions-1:0][CountWidth-1:0] epoch;
+  logic                                   reapplied;
+  logic                                   reason;
+  logic [   NumLines-1:0][           2:0] waited;
+
+  // output items
+  assign out_ride = fill_valid && fill_item.kind == WIN_FILL && fill_item.verdict_valid;
+  assign out_fill = fill_valid && fill_item.kind == WIN_FILL;
+  assign out_live = out_fill && !fill_item.replay;
+
+  always_comb begin
+    for (int line = 0; line < NumLines; line++) begin
+      out_verdict[line] = fill_valid && (fill_item.kind != WIN_FILL && fill_item.line == 1'(line)
+          || out_ride && fill_item.verdict_line == 1'(line));
+      out_pending_replay[line] = out_fill && fill_item.replay && fill_item.pending
+          && fill_item.line == 1'(line);
+      decided[line] = result.verdict && op.line == 1'(line);
+      replays_decided[line] = '0;
+      if (op.line != 1'(line)) begin
+        for (int e = 0; e < ParkPerLine; e++) begin
+          replays_decided[line] += CountWidth'(replay_open[e]);
+        end
+      end
+      verdicts_out_now[line] = verdicts_out[line] +
+          CountWidth'(out_ride && fill_item.verdict_line == 1'(line));
+    end
+  end
+
+  // verdicts and pending replays per line, as decided and as sent
+  always_ff @(posedge clk) begin
+    for (int line = 0; line < NumLines; line++) begin
+      if (!rst_n) begin
+        verdicts_decided[line] <= '0;
+        verdicts_out[line] <= '0;
+        replays_owed[line] <= '0;
+        replays_out[line] <= '0;
+      end else begin
+        verdicts_decided[line] <= verdicts_decided[line] + CountWidth'(decided[line]);
+        verdicts_out[line] <= verdicts_out[line] + CountWidth'(out_verdict[line]);
+        replays_owed[line] <= replays_owed[line] + replays_decided[line];
+        replays_out[line] <= replays_out[line] + CountWidth'(out_pending_replay[line]);
+      end
+    end
+  end
+
+  // Each decided verdict notes the pending replays of its line decided
+  // before it, all of which must be sent ahead of it.
+  /* verilator lint_off BLKSEQ */
+  logic [CountWidth-1:0] snap[NumLines][$];
+
+  always @(posedge clk) begin
+    for (int line = 0; line < NumLines; line++) begin
+      if (!rst_n) begin
+        snap[line].delete();
+      end else begin
+        if (out_verdict[line] && snap[line].size() != 0) void'(snap[line].pop_front());
+        if (decided[line]) snap[line].push_back(replays_owed[line]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int line = 0; line < NumLines; line++) begin
+      snap_empty[line]  = snap[line].size() == 0;
+      replays_due[line] = snap_empty[line] ? '0 : snap[line][0];
+    end
+  end
+
+  // Applications of every number at the output. A riding verdict is applied
+  // ahead of its fill. A pending fill is settled by the next verdict of its
+  // line. A session command starts a new epoch for its session, because the
+  // window hands the tracking of earlier fills to the positions.
+  bit          applied  [number_key_t];
+  number_key_t pending  [    NumLines] [$];
+  number_key_t fill_key;
+
+  assign fill_key = {fill_item.slot, fill_item.seq, epoch[fill_item.slot]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch <= '0;
+    end else if (op.op == MRG_SES) begin
+      epoch[op.rec.slot] <= epoch[op.rec.slot] + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      applied.delete();
+      for (int line = 0; line < NumLines; line++) pending[line].delete();
+      reapplied = 1'b0;
+    end else begin
+      reapplied = 1'b0;
+      for (int line = 0; line < NumLines; line++) begin
+        if (out_verdict[line]) begin
+          if (fill_item.kind == WIN_ROLLBACK || out_ride && !fill_item.verdict_good) begin
+            foreach (pending[line][k]) applied.delete(pending[line][k]);
+          end
+          pending[line].delete();
+        end
+      end
+      if (out_fill) begin
+        if (applied.exists(fill_key)) reapplied = 1'b1;
+        applied[fill_key] = 1'b1;
+        if (fill_item.pending) pending[fill_item.line].push_back(fill_key);
+      end
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+  // Reasons for the inhibit, from the bitmap and marks. A hole is a number
+  // from the commit point E up to the higher of the committed mark and the
+  // marks of the session's open frames that is not seen.
+  logic [NumSessions-1:0][OffWidth-1:0] point;
+  logic [NumSessions-1:0][OffWidth-1:0] top;
+  logic [NumSessions-1:0][2*WindowSize-1:0] doubled;
+  logic [NumSessions-1:0][WindowSize-1:0] below_top;
+
+  always_comb begin
+    reason = 1'b0;
+    for (int s = 0; s < NumSessions; s++) begin
+      point[s] = ses[s].commit_point[OffWidth-1:0];
+      top[s]   = ses[s].committed_end - point[s];
+      if (top[s] > OffWidth'(WindowSize)) top[s] = '0;
+      for (int line = 0; line < NumLines; line++) begin
+        if (frame[line].open && frame[line].slot == SlotWidth'(s) && frame[line].pend != '0
+            && frame[line].mark_end - point[s] <= OffWidth'(WindowSize)
+            && frame[line].mark_end - point[s] > top[s]) begin
+          top[s] = frame[line].mark_end - point[s];
+        end
+      end
+      doubled[s]   = {rows[s], rows[s]} >> point[s][IdxWidth-1:0];
+      below_top[s] = top[s][IdxWidth] ? '1 : (WindowSize'(1) << top[s][IdxWidth-1:0]) - 1'b1;
+      if (ses[s].enabled && ((~doubled[s][WindowSize-1:0] & below_top[s]) != '0 || ses[s].stale)) begin
+        reason = 1'b1;
+      end
+    end
+    for (int line = 0; line < NumLines; line++) begin
+      if (frame[line].open && frame[line].beyond) reason = 1'b1;
+    end
+  end
+
+  // cycles a line queue's head has waited
+  always_ff @(posedge clk) begin
+    for (int line = 0; line < NumLines; line++) begin
+      if (!rst_n || !head_valid[line] || pop[line]) waited[line] <= '0;
+      else if (waited[line] != '1) waited[line] <= waited[line] + 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // a number is applied again only after its application was rolled back
+  a_no_reapply :
+  assert property (!reapplied);
+
+  // a line's verdict precedes the fills of its next frame
+  a_verdict_before_next_frame_a :
+  assert property (out_live && fill_item.line == LineA |-> verdicts_out_now[LineA] == $past(
+      verdicts_decided[LineA], 2
+  ));
+
+  a_verdict_before_next_frame_b :
+  assert property (out_live && fill_item.line == LineB |-> verdicts_out_now[LineB] == $past(
+      verdicts_decided[LineB], 2
+  ));
+
+  // a frame's pending replays precede its verdict
+  a_replays_before_verdict_a :
+  assert property (out_verdict[LineA] |-> !snap_empty[LineA]
+      && replays_out[LineA] == replays_due[LineA]);
+
+  a_replays_before_verdict_b :
+  assert property (out_verdict[LineB] |-> !snap_empty[LineB]
+      && replays_out[LineB] == replays_due[LineB]);
+
+  // the early release looks two merge slots ahead at most
+  a_inhibit_held :
+  assert property (!gap_inhibit && reason ##1 reason |=> !reason);
+
+  a_queue_bound_a :
+  assert property (waited[LineA] <= 3'(QueueBound));
+
+  a_queue_bound_b :
+  assert property (waited[LineB] <= 3'(QueueBound));
+
+endmodule
+
+bind btw_seq_win btw_seq_win_prop_chk u_seq_win_prop_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .fill_valid (fill.valid),
+    .fill_item  (fill.item),
+    .gap_inhibit(gap_inhibit),
+    .op         (op),
+    .result     (result),
+    .replay_open(replay_open),
+    .ses        (u_core.ses_q),
+    .rows       (u_core.rows_q),
+    .frame      (u_core.frame_q),
+    .head_valid (head_valid),
+    .pop        (u_merge.pop)
+);
