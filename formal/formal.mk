@@ -3,13 +3,14 @@ BUILD ?= build
 SBY ?= sby
 
 formal_build = $(abspath $(BUILD))/formal
-formal_proofs := btw_fifo btw_secded btw_pos_undo btw_tx_build btw_hedge_q
+formal_proofs := btw_fifo btw_secded btw_pos_undo btw_tx_build btw_hedge_q btw_seq_win
 
 .PHONY: formal $(formal_proofs:%=formal-%)
 
 formal: $(formal_proofs:%=formal-%)
 
-# every task of a proof must pass, so a failed, undecided or timed-out task fails the target
+# every task of a proof must pass, so a failed, undecided or timed-out task
+# fails the target, and a bounded task names its depth
 $(formal_proofs:%=formal-%): formal-%:
 	@mkdir -p $(formal_build)
 	cd $(formal_root) && $(SBY) -f --prefix $(formal_build)/$* formal/$*.sby \
@@ -17,7 +18,10 @@ $(formal_proofs:%=formal-%): formal-%:
 	@status=0; \
 	for task in $$(sed -n '/^\[tasks\]/,/^$$/{/^\[/d;/^$$/d;s/ .*//;p}' $(formal_root)/formal/$*.sby); do \
 	  result=$$(cut -d' ' -f1 $(formal_build)/$*_$$task/status 2>/dev/null); \
-	  echo "formal $*/$$task: $${result:-NO RESULT}"; \
+	  mode=$$(sed -n "s/^\($$task: \)\{0,1\}mode //p" $(formal_root)/formal/$*.sby | tail -1); \
+	  depth=$$(sed -n "s/^\($$task: \)\{0,1\}depth //p" $(formal_root)/formal/$*.sby | tail -1); \
+	  bound=$$([ "$$mode" = bmc ] && echo " (bounded, depth $$depth)"); \
+	  echo "formal $*/$$task: $${result:-NO RESULT}$$bound"; \
 	  [ "$$result" = PASS ] || status=1; \
 	done; \
 	[ $$status = 0 ] || { grep -h "summary\|DONE" $(formal_build)/$*.log; exit 1; }
