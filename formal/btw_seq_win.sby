@@ -6,9 +6,9 @@ queue
 reach
 
 [options]
-# Every task but reach is bounded. It holds its properties for the stated
-# number of cycles from reset, and no unbounded proof of the window has
-# completed at the reduced size.
+# The queue bound is proved for every depth. The other groups are bounded
+# (mode bmc) and hold for the stated number of cycles from reset, because no
+# unbounded proof of them completed at the reduced size.
 timeout 900
 apply: mode bmc
 apply: depth 10
@@ -16,13 +16,15 @@ order: mode bmc
 order: depth 10
 inhibit: mode bmc
 inhibit: depth 10
-queue: mode bmc
-queue: depth 30
+queue: mode prove
 reach: mode cover
 reach: depth 10
 
 [engines]
-~reach: abc bmc3
+apply: abc bmc3
+order: abc bmc3
+inhibit: abc bmc3
+queue: abc pdr
 reach: smtbmc yices
 
 [script]

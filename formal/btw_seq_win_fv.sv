@@ -38,7 +38,7 @@ module btw_seq_win_fv
   localparam int SpacingWidth = 4;
 
   // a line queue's head enters the merge slot within this many cycles
-  localparam int QueueBound = 2;
+  localparam int QueueBound = 1;
 
   // property groups, proved as separate tasks because each has its own cone
   localparam int GroupApply = 1;
@@ -398,8 +398,9 @@ module btw_seq_win_fv
     ) || !reason);
   end
 
-  // A token waiting in a line queue enters the merge slot within QueueBound
-  // cycles of reaching the head.
+  // A token at the head of a line queue waits at most QueueBound cycles
+  // before it enters the merge slot, under the port spacing above. A record
+  // held by the verdict-order interlock counts as waiting.
   logic [NumLines-1:0][2:0] waited;
 
   always_ff @(posedge clk) begin

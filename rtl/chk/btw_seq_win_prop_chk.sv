@@ -21,7 +21,7 @@ module btw_seq_win_prop_chk
 );
 
   // a line queue's head enters the merge slot within this many cycles
-  localparam int QueueBound = 2;
+  localparam int QueueBound = 1;
 
   localparam int CountWidth = 16;
 
