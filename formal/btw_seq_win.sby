@@ -11,9 +11,9 @@ reach
 # unbounded proof of them completed at the reduced size.
 timeout 900
 apply: mode bmc
-apply: depth 10
+apply: depth 12
 order: mode bmc
-order: depth 10
+order: depth 20
 inhibit: mode bmc
 inhibit: depth 10
 queue: mode prove
