@@ -218,3 +218,101 @@ queue's error handling were built, and they changed the specification.
        cycles is unchanged.
      - top-level ``random_ab`` and ``resume`` (closes behind withdrawn places
        counted and printed apart)
+   * - 23
+     - A one-cycle reset in mid-traffic. The ready outputs come from
+       registers, so they are still high in the cycle in which ``rst_n`` is
+       first low, and a MAC beat or an AXI4-Lite write completes at the edge
+       that resets the logic behind it. The write gets no response.
+     - medium
+     - Every ready and valid output of the ports is low while ``rst_n`` is
+       low, gated at the top level.
+     - top-level ``reset_one`` (transfers at an edge that samples ``rst_n``
+       low are counted and must be zero), both builds and simulators
+   * - 24
+     - A one-cycle reset leaves the window's selected session state unknown
+       in a four-state simulation of the netlist, and the event logic of an
+       empty merge slot reads it, so ``irq`` goes unknown.
+     - low
+     - The selected session state is reset.
+     - ``make gate-reset`` with resets of 1 and 8 cycles
+
+Review of the window changes
+----------------------------
+
+The verdict-order interlock, the restructured early release and the reset of
+the window's control registers were reviewed the same way, by a reviewer who
+had only the requirements and the plan. The reviewer assumed that the
+deferred queue drains at the pace of the position pipeline, whereas the
+window sends a replay in every cycle without a record. That makes the holds
+shorter than the review computed, and the outcomes below take it into
+account.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 25
+     - A line is held behind its verdict while its next frame is short, so
+       that frame's verdict token reaches the merge before its records leave
+       the line queue. If the verdict went ahead, the records would open a
+       frame that never gets a verdict, or a failed record would be applied.
+     - high
+     - None needed. A line's records and verdicts share one queue in arrival
+       order, and the hold stops only a record at the queue's head, so the
+       verdict behind it waits as well.
+     - window checker (verdict before the line's next fill, replays before
+       their verdict); ``unit-seq_win`` (records held behind their line's
+       verdict, next records 1 to 8 cycles after it); the window proof's
+       order task
+   * - 26
+     - A held live record reaches the positions late, so its hedge misses
+       the 20-cycle figure.
+     - high
+     - None in the design. At the ports' timing a record is held for at most
+       one cycle, in one corner (a line's verdict one merge slot behind the
+       other line's rollback with 8 replays, and both next records at the
+       minimum spacing), which gives at most 19 cycles.
+     - ``unit-seq_win`` (port-timing corner, 4 holds of one cycle; random
+       scenario at port timing with no hold over one cycle); top-level hold
+       cover points (no hold in the regression) and the latency maximum
+   * - 27
+     - The record that fills the last hole is held, so the inhibit clears
+       later than 4 cycles after its quantity beat. A loss declaration of the
+       gap timer can enter the merge ahead of the held record and declare its
+       number lost.
+     - medium
+     - The early release treats a held record as not taken, so the inhibit
+       clears later and never early. Both effects need a hold, which at the
+       ports lasts at most one cycle in the corner above. Listed as a known
+       issue.
+     - early-release checker (exact release, one-slot wait bound);
+       ``unit-seq_win`` release bounds; the window proof's inhibit task
+   * - 28
+     - Two tokens reach the window in one cycle, or a failed verdict travels
+       with the record that fills the last hole, and the early release reads
+       a hole count that does not yet include the other token's effect, so
+       it clears while a hole remains or later than 4 cycles.
+     - high
+     - The early release predicts from the op in the merge slot and the
+       first token that the merge takes next, including the slot op's effect
+       on the session. A record that waits two merge slots clears the
+       inhibit one cycle later, and at the ports' timing no record waits
+       more than one.
+     - early-release checker; ``unit-seq_win`` (two tokens in one cycle, a
+       rollback just before a gap closes, records after one and two slots);
+       the window proof's inhibit and queue tasks
+   * - 29
+     - The hold and the line queue have no stated bound, and a full line
+       queue drops a record because the MAC cannot be stalled.
+     - low
+     - Each line queue holds 8 tokens. A hold lasts at most 12 cycles at any
+       spacing (8 replay slots, up to 3 taken by the other line's records,
+       and the verdict's own), which leaves at most 5 tokens queued.
+     - window checker (no token pushed into a full queue);
+       ``unit-seq_win`` (longest hold 8 cycles); the parking model's queue
+       bound

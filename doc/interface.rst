@@ -395,6 +395,22 @@ the merge slot, the verdict travels with that record's fill, or goes alone
 when the record is not accepted. Only replays wait for cycles without a
 record. The resulting order at the positions is given under Op order.
 
+A verdict that follows replays of an earlier failed verdict waits behind them.
+While a verdict of line L, or the replays queued ahead of it, has not reached
+the positions, line L's records are held ahead of the merge, so a frame's
+records never pass the verdict of the line's previous frame at any spacing.
+A verdict that the held record would carry with its fill does not hold it.
+Line L's verdict tokens are not held, but they stay behind the line's held
+records. The other line's tokens, session commands and loss declarations use
+the merge meanwhile, so they can go ahead of a held record. Each line queues up to 8 tokens ahead of the merge, which is
+more than a hold can gather, so no token is ever dropped.
+
+At the ports' timing a record is held for at most one cycle, and only in one
+corner: a line's verdict waits one merge slot behind the other line's rollback
+with 8 replays, and both lines' next records arrive at the minimum spacing of
+the frame format. A hold adds its cycles to the record's hedge latency and to
+the release of the inhibit that the record causes.
+
 A number is never applied twice. A number with at least one intact copy is
 applied exactly once, unless the gap timer declared it lost first, and a number
 with no intact copy is not applied once its frames have been verdicted.
@@ -563,7 +579,8 @@ rollback goes ahead of the replays that its failure causes, so a replayed fill
 is never applied before the failed copy is marked failed, and a frame's own
 verdict never overtakes a replay that is pending on it. A line's verdict
 reaches the positions before the first fill of that line's next frame, because
-the undo log releases or fails every pending entry of the line on a verdict. A
+the undo log releases or fails every pending entry of the line on a verdict.
+The window holds the line's records to keep this order (see Verdicts). A
 verdict can travel with a fill, and is then applied before that fill. A live
 fill may pass replays that wait for a free cycle, and a verdict of the other
 line queued behind them, since each line has its own undo entries. Between a
