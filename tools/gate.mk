@@ -25,7 +25,7 @@ check-gate:
 	@command -v $(firstword $(SIM_RUN)) >/dev/null || { echo "missing tool: simulator"; exit 1; }
 
 $(GATE_SYNTH_NETLIST): $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv) $(SYN_SDC) $(SYN_SCRIPT) $(SYN_CONFIG)
-	$(MAKE) --no-print-directory synth
+	$(MAKE) --no-print-directory synth-default
 
 # The testbench instantiates btw_top with parameters, so the netlist's module
 # is renamed and dv/gate/btw_gate_top.sv takes its name.

@@ -16,7 +16,7 @@ UNIT_SOURCES = rtl/btw_pkg.sv $(wildcard rtl/units/*_pkg.sv) $(wildcard rtl/if/*
 
 FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG)
 
-.PHONY: synth synth-unit pnr equiv check-flow
+.PHONY: synth synth-default synth-slim synth-unit pnr equiv check-flow
 
 check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
@@ -49,11 +49,18 @@ define syn_run
 	@cat $(5)/summary.txt
 endef
 
-# whole design, default build
-synth: $(BUILD_DIR)/syn/flow.env
+# whole design, both builds; the default build's netlist is the one simulated
+synth: synth-default synth-slim
+
+synth-default: $(BUILD_DIR)/syn/flow.env
 	@test -f $(RTL_F) || { echo "$(RTL_F) is missing"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/synth
 	$(call syn_run,btw_top,$(abspath $(RTL_F)),,$(PARAMS_default:-G%=%),$(BUILD_DIR)/synth,)
+
+synth-slim: $(BUILD_DIR)/syn/flow.env
+	@test -f $(RTL_F) || { echo "$(RTL_F) is missing"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/synth-slim
+	$(call syn_run,btw_top,$(abspath $(RTL_F)),,$(PARAMS_slim:-G%=%),$(BUILD_DIR)/synth-slim,)
 
 # one unit alone
 synth-unit:
