@@ -12,6 +12,7 @@ module btw_seq_win_prop_chk
     input btw_win_result_t                                   result,
     // verilator lint_on UNUSEDSIGNAL
     input logic                                              gap_inhibit,
+    input btw_win_copies_t                                   replay,
     input btw_win_copies_t                                   replay_open,
     input btw_win_ses_t    [NumSessions-1:0]                 ses,
     input logic            [NumSessions-1:0][WindowSize-1:0] rows,
@@ -114,12 +115,19 @@ module btw_seq_win_prop_chk
   // Applications of every number at the output. A riding verdict is applied
   // ahead of its fill. A pending fill is settled by the next verdict of its
   // line. A session command starts a new epoch for its session, because the
-  // window hands the tracking of earlier fills to the positions.
-  bit          applied  [number_key_t];
-  number_key_t pending  [    NumLines] [$];
-  number_key_t fill_key;
+  // window hands the tracking of earlier fills to the positions. A fill is
+  // keyed by the epoch of the cycle in which the merge slot decided it,
+  // because a live fill leaves 2 cycles later and a replay waits behind
+  // earlier items, and either can leave after a later command of its session.
+  typedef logic [NumSessions-1:0][CountWidth-1:0] epochs_t;
 
-  assign fill_key = {fill_item.slot, fill_item.seq, epoch[fill_item.slot]};
+  bit          applied      [number_key_t];
+  number_key_t pending      [    NumLines] [$];
+  epochs_t     replay_epochs[           $];
+  epochs_t     epoch_slot;
+  epochs_t     epoch_stage;
+  epochs_t     fill_epochs;
+  number_key_t fill_key;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -129,13 +137,24 @@ module btw_seq_win_prop_chk
     end
   end
 
+  // epochs of live fills, two cycles behind the merge slot
+  always_ff @(posedge clk) begin
+    epoch_slot  <= epoch;
+    epoch_stage <= epoch_slot;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       applied.delete();
       for (int line = 0; line < NumLines; line++) pending[line].delete();
+      replay_epochs.delete();
       reapplied = 1'b0;
     end else begin
       reapplied = 1'b0;
+      // replays leave in the order in which failed verdicts decided them
+      for (int e = 0; e < ParkPerLine; e++) begin
+        if (replay[e]) replay_epochs.push_back(epoch);
+      end
       for (int line = 0; line < NumLines; line++) begin
         if (out_verdict[line]) begin
           if (fill_item.kind == WIN_ROLLBACK || out_ride && !fill_item.verdict_good) begin
@@ -145,6 +164,9 @@ module btw_seq_win_prop_chk
         end
       end
       if (out_fill) begin
+        fill_epochs = epoch_stage;
+        if (fill_item.replay && replay_epochs.size() != 0) fill_epochs = replay_epochs.pop_front();
+        fill_key = {fill_item.slot, fill_item.seq, fill_epochs[fill_item.slot]};
         if (applied.exists(fill_key)) reapplied = 1'b1;
         applied[fill_key] = 1'b1;
         if (fill_item.pending) pending[fill_item.line].push_back(fill_key);
@@ -272,6 +294,7 @@ bind btw_seq_win btw_seq_win_prop_chk u_seq_win_prop_chk (
     .gap_inhibit(gap_inhibit),
     .op         (op),
     .result     (result),
+    .replay     (replay),
     .replay_open(replay_open),
     .ses        (u_core.ses_q),
     .rows       (u_core.rows_q),
