@@ -6,9 +6,10 @@ queue
 reach
 
 [options]
-# The queue bound is proved for every depth. The other groups are bounded
-# (mode bmc) and hold for the stated number of cycles from reset, because no
-# unbounded proof of them completed at the reduced size.
+# Every group is bounded (mode bmc) and holds for the stated number of
+# cycles from reset, because no unbounded proof completed at the reduced size.
+# The queue bound was proved for every depth before the line queues grew to 8
+# entries for the verdict-order hold, and with them it did not finish in 900 s.
 timeout 900
 apply: mode bmc
 apply: depth 12
@@ -16,7 +17,8 @@ order: mode bmc
 order: depth 20
 inhibit: mode bmc
 inhibit: depth 10
-queue: mode prove
+queue: mode bmc
+queue: depth 24
 reach: mode cover
 reach: depth 10
 
@@ -24,7 +26,7 @@ reach: depth 10
 apply: abc bmc3
 order: abc bmc3
 inhibit: abc bmc3
-queue: abc pdr
+queue: abc bmc3
 reach: smtbmc yices
 
 [script]
