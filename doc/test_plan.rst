@@ -38,7 +38,10 @@ end and compares them with the reference model.
        ``backtoback``, ``stress``
    * - Parking a copy pending on the other line, and its replay
      - ``unit-seq_win``
-     - ``dup_b``, ``both_fail``, ``fail_long``, ``same_cycle``, ``random_ab``,
+     - ``dup_b``, ``both_fail``, ``fail_long``, ``same_cycle``, ``random_ab``
+   * - Verdict-order hold of a line's records behind its queued verdict
+     - ``unit-seq_win``
+     - ``verdict_backlog``, ``random_ab``, ``load``,
        ``verdict_backlog``
    * - Option table with separately protected words, scrubber, host writes
        racing a lookup
@@ -64,7 +67,7 @@ end and compares them with the reference model.
        critical reserve
      - ``unit-ctrl``
      - ``id``, ``evq``, ``freeze``
-   * - Reset in mid-traffic, kill and arm
+   * - Reset in mid-traffic, of one cycle or longer, kill and arm
      - ``unit-ctrl``
      - ``reset``, ``reset_cut``, ``reset_one``, ``kill``, ``kill_last``
 
@@ -242,12 +245,60 @@ queue points are listed as unmet at this level, and those RAMs are flipped in
 
 The two ``record_hold`` points are expected to stay at 0 in the top-level
 regression. The frame format keeps a line's next record at least 9 cycles
-behind that line's verdict, so the interlock can hold a record at the ports
-only when 8 replays of the other line are queued ahead of the verdict, which
-``verdict_backlog`` sets up. Both points are listed in ``coverage/unmet.txt``
-for that reason. Every top-level run also prints, at its end, how many times
-each line's hold engaged and for how many cycles, so a count above 0 is seen
-in the test that caused it.
+behind that line's verdict, so at the ports the interlock can hold a record
+only in one corner: the line's verdict waits one merge slot behind the other
+line's rollback with 8 replays, and both lines' next records arrive at the
+minimum spacing. ``verdict_backlog`` comes close to it without reaching it,
+and the window unit bench builds it (port-timing corner, 4 holds of one
+cycle). Both points are listed in ``coverage/unmet.txt`` for that reason.
+Every top-level run also prints, at its end, how many times each line's hold
+engaged and for how many cycles, so a count above 0 is seen in the test that
+caused it.
+
+Window properties
+-----------------
+
+The sequence window's ordering rules are stated once more as properties of
+their own, written from the specification. The bound checker
+``btw_seq_win_prop_chk`` holds them as concurrent assertions at full size, so
+they run in the window unit bench and in every top-level test in both
+simulators, and ``formal/btw_seq_win.sby`` proves them at a reduced size (two
+sessions, a 16-slot window, 4 records per frame and 2 parked copies per line)
+with the line ports constrained to the parser's spacing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Property
+     - Proof task
+     - Depth
+   * - A number of a session is applied again only after its earlier
+       application was rolled back, replays included.
+     - ``apply``
+     - 12 cycles
+   * - A live fill leaves only after every earlier verdict of its line, and a
+       verdict leaves only after the replays pending on its frame.
+     - ``order``
+     - 20 cycles
+   * - With the inhibit low, every hole, stale session and record beyond the
+       window is gone one or two cycles later. A hole is an unseen number
+       from E up to the higher of H and the marks of the session's open
+       frames, read from the bitmap and marks.
+     - ``inhibit``
+     - 10 cycles
+   * - The head of a line queue enters the merge slot within one cycle.
+     - ``queue``
+     - 24 cycles
+
+Every proof is bounded from reset. The reduced size gives at most two replays
+for a failed verdict, so the fault that the verdict-order hold removes (a
+verdict behind 8 replays) cannot be built there, and the hold is exercised by
+the unit bench's hold scenarios and checked by the window checker instead.
+The one-cycle queue bound is what the early release of the inhibit assumes,
+and the early-release checker asserts the same bound in every top-level test.
+Window unit scenarios that drive a line faster than the ports run with
+``+window_unpaced``, which turns that bound off.
 
 Top-level tests
 ---------------
