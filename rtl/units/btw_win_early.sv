@@ -99,7 +99,7 @@ module btw_win_early
   // seen or roll its frame back, keeping numbers with a copy parked on the
   // other line. A good verdict or a declaration only frees numbers below the
   // new commit point, which stay duplicates. A session command or
-  // declaration never sits ahead of a held token.
+  // declaration in the slot gives no early release.
   assign op_token = op.op == MRG_REC || op.op == MRG_VRD;
   assign op_rollback = op.op == MRG_VRD && op.vrd != VRD_OK && frame_q[op.line].open &&
       frame_q[op.line].slot == op.rec.slot && ses_q[op.rec.slot].enabled;
