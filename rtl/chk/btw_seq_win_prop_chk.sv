@@ -45,6 +45,9 @@ module btw_seq_win_prop_chk
   logic [   NumLines-1:0][CountWidth-1:0] replays_due;
   logic [   NumLines-1:0]                 snap_empty;
   logic [NumSessions-1:0][CountWidth-1:0] epoch;
+  logic [   NumLines-1:0][CountWidth-1:0] fails_decided;
+  logic [   NumLines-1:0][CountWidth-1:0] fails_out;
+  logic [   NumLines-1:0]                 out_fail;
   logic                                   reapplied;
   logic                                   reason;
   logic [   NumLines-1:0][           2:0] waited;
@@ -67,6 +70,8 @@ module btw_seq_win_prop_chk
           replays_decided[line] += CountWidth'(replay_open[e]);
         end
       end
+      out_fail[line] = out_verdict[line] && (fill_item.kind == WIN_ROLLBACK
+          || out_ride && !fill_item.verdict_good);
       verdicts_out_now[line] = verdicts_out[line] +
           CountWidth'(out_ride && fill_item.verdict_line == 1'(line));
     end
@@ -80,7 +85,12 @@ module btw_seq_win_prop_chk
         verdicts_out[line] <= '0;
         replays_owed[line] <= '0;
         replays_out[line] <= '0;
+        fails_decided[line] <= '0;
+        fails_out[line] <= '0;
       end else begin
+        fails_decided[line] <= fails_decided[line] +
+            CountWidth'(decided[line] && !result.verdict_good);
+        fails_out[line] <= fails_out[line] + CountWidth'(out_fail[line]);
         verdicts_decided[line] <= verdicts_decided[line] + CountWidth'(decided[line]);
         verdicts_out[line] <= verdicts_out[line] + CountWidth'(out_verdict[line]);
         replays_owed[line] <= replays_owed[line] + replays_decided[line];
@@ -121,7 +131,8 @@ module btw_seq_win_prop_chk
   // earlier items, and either can leave after a later command of its session.
   typedef logic [NumSessions-1:0][CountWidth-1:0] epochs_t;
 
-  bit          applied      [number_key_t];
+  int          applied      [number_key_t];
+  int          pending_on   [number_key_t];
   number_key_t pending      [    NumLines] [$];
   epochs_t     replay_epochs[           $];
   epochs_t     epoch_slot;
@@ -157,19 +168,35 @@ module btw_seq_win_prop_chk
       end
       for (int line = 0; line < NumLines; line++) begin
         if (out_verdict[line]) begin
-          if (fill_item.kind == WIN_ROLLBACK || out_ride && !fill_item.verdict_good) begin
-            foreach (pending[line][k]) applied.delete(pending[line][k]);
+          foreach (pending[line][k]) begin
+            if (out_fail[line]) applied[pending[line][k]]--;
+            if (pending_on.exists(pending[line][k]) && pending_on[pending[line][k]] == line) begin
+              pending_on.delete(pending[line][k]);
+            end
+            if (applied.exists(pending[line][k]) && applied[pending[line][k]] == 0) begin
+              applied.delete(pending[line][k]);
+            end
           end
           pending[line].delete();
         end
       end
+      // A live fill may pass a failed verdict of the other line that waits
+      // behind replays, so a number can be applied again while its earlier
+      // application is pending on a line whose failure is decided but not
+      // yet sent. The interlock keeps that line's later fills behind it.
       if (out_fill) begin
         fill_epochs = epoch_stage;
         if (fill_item.replay && replay_epochs.size() != 0) fill_epochs = replay_epochs.pop_front();
         fill_key = {fill_item.slot, fill_item.seq, fill_epochs[fill_item.slot]};
-        if (applied.exists(fill_key)) reapplied = 1'b1;
-        applied[fill_key] = 1'b1;
-        if (fill_item.pending) pending[fill_item.line].push_back(fill_key);
+        if (applied.exists(fill_key) && !(pending_on.exists(fill_key)
+            && fails_decided[pending_on[fill_key]] != fails_out[pending_on[fill_key]])) begin
+          reapplied = 1'b1;
+        end
+        applied[fill_key] = applied.exists(fill_key) ? applied[fill_key] + 1 : 1;
+        if (fill_item.pending) begin
+          pending[fill_item.line].push_back(fill_key);
+          pending_on[fill_key] = int'(fill_item.line);
+        end
       end
     end
   end
