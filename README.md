@@ -31,6 +31,9 @@ The specification of the ports, registers, commands and events is
 - Up to 8 parked copies per line of numbers pending on the other line, replayed
   with a fresh option lookup when the first copy's frame fails, in order
   behind that frame's rollback.
+- A verdict-order hold that keeps a line's records ahead of the merge while
+  that line's verdict waits behind replays, so a frame's fills never pass the
+  verdict of the line's previous frame at any spacing.
 - A 16,384-entry option table with separately protected index and units
   words, and a scrubber.
 - A three-stage 20 x 32 signed multiply into 1,024 positions (Q48.16 residual
@@ -70,74 +73,79 @@ The test command is `make lint test elab`, which `.ci/run` calls before `make si
 | `make coverage` | line, branch and cover-point coverage of the unit and top-level tests |
 | `make formal` | the formal proofs |
 | `make mutants` | every row of the mutant table against its test |
-| `make model` | the protocol models (outside CI) |
-| `make synth` | synthesis and timing of the full design (outside CI) |
+| `make model` | the protocol models (outside CI, with the Debian package `rumur`) |
+| `make synth` | synthesis and timing of the full design in both builds (outside CI) |
 | `make pnr` | layout, unit by unit (outside CI) |
 | `make equiv` | equivalence of a synthesized or routed netlist with its RTL (outside CI) |
 | `make gate`, `make gate-reset` | a top-level test and the reset-from-unknown test on the synthesized netlist (outside CI) |
 
 ## Measured results
 
-Figures were measured on the design as committed, with the `make` target
-named in each row. Synthesis and layout figures are at the slow corner of
-ASAP7 at 2.56 ns unless stated.
+Each figure names the `make` target that measured it and the commit it was
+measured on. The regression, coverage, formal and mutant figures come from
+one run of `.ci/run` on a clean clone of a24431b. Synthesis and layout
+figures are at the slow corner of ASAP7 at 2.56 ns unless stated. The seven
+units other than the window were laid out on c1df0d9, and their RTL and the
+package values they use are the same at a24431b. Between 2ce605c and a24431b
+only checkers, tests, proofs and documents changed, apart from one comment in
+the window.
 
-| Figure | Target | Measured | `make` target |
-| --- | --- | --- | --- |
-| quantity beat to first hedge beat, egress idle | at most 20 cycles | 18 cycles (maximum over every hedge of the regression) | `test` |
-| quantity beat of the missing record to the release of the gap inhibit | at most 4 cycles | 4 cycles, asserted by the window's bound checker for records taken on arrival or behind one or two merge slots (`unit-seq_win` and every top-level test) | `test` |
-| quantity beat of the missing record to the first beat of an order held by a gap | at most 6 cycles at the ports, for the order at the head of the queue | 6 cycles (68 gap closes in `resume`, 9 in `rollback_gap`, 28 in `random_ab`, seed 1, both simulators) | `test` |
-| top-level regression | every test passes | 111 passed, 0 failed, none listed as a known issue (both builds, both simulators, seed 1) | `test` |
-| window unit test | every scenario passes | 38 of 38 scenarios (default build), 7 of 7 (slim), seed 1 | `test` (`unit-seq_win`) |
-| lot division | exact | every lot value 1 to 65,535 with edge and random dividends, 5.16 million decisions | `test` (`unit-lot_round`) |
-| line and branch coverage | 90% each | 98.8% lines, 98.2% branches (lowest unit: the window, 97.2% and 94.4%) | `coverage` |
-| cover points of the test plan | every one hit | 44 of 44 hit: 40 in a full run before the top-level flip tests of the order and event queue RAMs joined, and those 4 in the runs of `bitflip_queue`, `bitflip_fifo` and `bitflip_events` | `coverage` |
-| formal proofs | all proved | 19 of 19 tasks, all unbounded | `formal` |
-| mutants | every one killed, at most two waived | 61 of 62 live rows killed (13 in the controller and 19 in the window added by a later draw), M23 waived as equivalent; 4 rows that did not build replaced by later draws | `mutants` |
-| protocol models | no error | feed model 2.65 million states, window pipeline model 2,035 states, window parking model 1.79 million states, no error; five faulted copies each give a counterexample | `model` |
-| setup slack of the whole design after synthesis | at least 0 | −33.8 ps (layout estimate), 227,996 cells, 42,375 registers, 107,417 um2; one negative path, in the window (see known issues) | `synth` |
-| synthesized netlist, one top-level test from unknown values | passes | `smoke` 15,734 checks and `random_a` 185,981 checks passed, 0 failed | `gate` |
-| netlist outputs after an 8-cycle reset from unknown values | every handshake output and `irq` known | 275,006 checks passed, 0 failed over 25,000 cycles; a copy with one reset connection removed fails | `gate-reset` |
-| layout, unit by unit | every net routed, no DRC, no negative slack at both corners | 8 of 8 units pass; worst setup +42.5 ps (seq_win, slow corner), worst hold +2.6 ps (ctrl, fast corner) | `pnr` |
-| equivalence | proved | routed netlists of all eight units; synthesized whole design, rx_parse, opt_tbl and lot_round from an earlier tree | `equiv` |
+| Figure | Target | Measured | `make` target | Commit |
+| --- | --- | --- | --- | --- |
+| quantity beat to first hedge beat, egress idle | at most 20 cycles | 18 cycles (maximum over every hedge of the regression) | `test` | a24431b |
+| quantity beat of the missing record to the release of the gap inhibit | at most 4 cycles | 4 cycles, asserted by the early-release checker for records taken on arrival or after one merge slot, and the one-slot wait asserted too (`unit-seq_win` and every top-level test) | `test` | a24431b |
+| quantity beat of the missing record to the first beat of an order held by a gap | at most 6 cycles at the ports, for the order at the head of the queue | 6 cycles (68 gap closes in `resume`, 9 in `rollback_gap`, 28 in `random_ab`, seed 1, both simulators) | `test` | a24431b |
+| top-level regression | every test passes | 117 passed, 0 failed, none listed as a known issue (both builds, both simulators, seed 1, and the model's self-test) | `test` | a24431b |
+| verdict-order hold at the ports | 0 engagements expected | 0 in all 116 top-level runs | `test` | a24431b |
+| window unit test | every scenario passes | 41 of 41 scenarios on seeds 1 and 7 (default build), 8 of 8 (slim); seeds 1 to 10 passed with `unit-seq_win-seeds` before the last change to the window's property checker | `test` (`unit-seq_win`) | a24431b |
+| lot division | exact | every lot value 1 to 65,535 with edge and random dividends, 5.16 million decisions | `test` (`unit-lot_round`) | a24431b |
+| line and branch coverage | 90% each | COVLINE | `coverage` | a24431b |
+| cover points of the test plan | every one hit or listed | COVPOINTS | `coverage` | a24431b |
+| formal proofs | all proved | FORMAL | `formal` | a24431b |
+| mutants | every one killed, at most two waived | MUTANTS | `mutants` | a24431b |
+| protocol models | no error | feed model 2,652,510 states, window pipeline model 2,035, window parking model with the hold 307,822, its short-gap copy 225,056, no error; six faulted copies each give a counterexample, one of them the parking model without the hold | `model` | cec8c06 (the models are the same at a24431b) |
+| setup slack of the whole design after synthesis | at least 0 | +74.6 ps default build (226,768 cells, 43,599 registers, 107,619 um2); +81.1 ps slim build (196,545 cells, 40,884 registers, 103,660 um2); layout estimate | `synth` | 2ce605c |
+| synthesized netlist, one top-level test from unknown values | passes | GATE | `gate` | GATECOMMIT |
+| netlist outputs after a reset from unknown values | every handshake output and `irq` known | 275,006 checks passed, 0 failed, over 25,000 cycles after a reset of 1 cycle, and the same after 8 cycles | `gate-reset` | 2ce605c |
+| layout, unit by unit | every net routed, no DRC, no negative slack at both corners | 8 of 8 units pass; worst setup +60.0 ps (seq_win, slow corner), worst hold +7.7 ps (pos_mac, fast corner) | `pnr` | c1df0d9, seq_win 2ce605c |
+| equivalence | proved | routed netlists of all eight units proved; the synthesized whole design undecided (see known issues) | `equiv` | c1df0d9, seq_win 2ce605c |
 
 Layout per unit (`make pnr`, slack in ps at 2.56 ns, area of cells and macros):
 
 | Unit | Setup slow | Hold slow | Setup fast | Hold fast | Cells | Macros | Area um2 |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | rx_parse | 581.9 | 60.3 | 1446.5 | 13.8 | 9,299 | 0 | 1,102.9 |
-| seq_win | 42.5 | 43.5 | 697.3 | 11.1 | 114,048 | 0 | 14,359.0 |
+| seq_win | 60.0 | 44.2 | 753.9 | 12.0 | 104,150 | 0 | 13,595.6 |
 | opt_tbl | 370.9 | 82.6 | 746.9 | 31.1 | 3,983 | 16 | 54,599.9 |
-| pos_mac | 143.0 | 35.4 | 577.6 | 14.6 | 30,796 | 16 | 8,349.6 |
+| pos_mac | 65.3 | 36.8 | 538.3 | 7.7 | 30,122 | 16 | 8,315.3 |
 | lot_round | 132.0 | 33.6 | 984.2 | 8.8 | 36,451 | 4 | 16,118.3 |
-| hedge_q | 333.4 | 42.8 | 1070.1 | 12.5 | 27,045 | 24 | 9,948.6 |
+| hedge_q | 171.9 | 88.0 | 1017.0 | 10.3 | 28,838 | 24 | 10,122.3 |
 | tx_build | 726.0 | 32.8 | 877.3 | 8.8 | 8,250 | 0 | 997.2 |
-| ctrl | 302.9 | 63.5 | 761.1 | 2.6 | 53,617 | 3 | 7,493.6 |
+| ctrl | 347.2 | 64.8 | 697.8 | 15.4 | 56,922 | 3 | 7,945.2 |
 
-Every unit has zero router and final DRC violations, no open and no dead end.
-The window was laid out as committed, with parking and the early inhibit
-release. `hedge_q` was laid out before its queue rebuild, and the other units
-as they are committed.
+Every unit has zero router and final DRC violations, no open and no dead end,
+and its routed netlist is proved equal to its RTL.
 
-The whole design has about 230,000 cells, past the 40,000 at which a layout
+The whole design has about 227,000 cells, past the 40,000 at which a layout
 is taken unit by unit, so `make pnr` lays out each unit from one config and
 one SDC. The tools that run each step are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Known issues
 
+None of the rows below corrupts data, loses or duplicates a record, or hangs.
+
 | Issue | Reason |
 | --- | --- |
-| Whole-design synthesis misses the clock by 33.8 ps (layout estimate, `make synth`) on one path, from the window's selected session state (`ses_sel_q`) through the hole count of the op in the merge slot to the early release of `gap_inhibit`. | Two restructurings of the release compare were tried, and both came out worse (−443 ps and −293 ps), so neither was kept. The window laid out alone meets the clock (+42.5 ps), but the target is the whole design. |
 | The 6-cycle figure at the ports holds for the order at the head of the queue when the gap inhibit clears. An order behind withdrawn (slim build: voided) places starts one cycle later for each such place, and one more to read its order word. | The record that fills the last hole can itself withdraw the head's order. The queue keeps withdrawn places, and the next order's word is read from the RAM. The 4-cycle release of the inhibit is not affected. |
-| A line's verdict reaches the positions before the first fill of that line's next frame because the frame format keeps a line's next record at least 9 cycles behind its verdict. Nothing holds a line's record back while that line's verdict waits, so with 8 replays of one line and the other line's verdict 1 or 2 cycles behind, the order holds with no cycle to spare (`sc_replay_backlog` in `unit-seq_win` passes at port spacing). | The parking model breaks the order when the gap is no longer than the parked copies per line (shown at 2 to 4 copies). The window unit test's random scenario, which starts frames 6 cycles after a verdict, trips the checker on seed 3. |
-| The early release of the inhibit predicts only records that are taken into the merge on arrival or wait one or two slots. A record behind three or more slots releases it later than the figure, never earlier. | At the ports a record waits at most one slot. Predicting more held tokens would lengthen the release path. |
-| The window's checkers fire under record rates denser than the ports deliver (a line's records closer than 4 cycles apart). | Seen in unit stress runs outside the specification's timing, and in the window unit test's random scenario on seed 3 (the seed that CI runs is 1). |
-| With a reset of a single cycle, the synthesized netlist's `irq` is unknown in simulation from the sixth cycle after reset. Two cycles or more pass. | The window's selected session state has no reset, and the event logic of an empty merge slot still reads it. Likely simulation pessimism only, not shown either way. |
+| The early release of the inhibit predicts only a record taken into the merge on arrival or after one merge slot. A record that waits longer, or is held by the verdict-order hold, releases it later than 4 cycles, never earlier. | At the ports a record waits at most one slot (proved at the reduced size to depth 24, and asserted in every top-level test). Predicting a second held token put the whole design 33.8 ps short of the clock. |
+| At the ports' timing the verdict-order hold can delay one record by one cycle, in one corner: a line's verdict waits one merge slot behind the other line's rollback with 8 replays, and both lines' next records arrive at the minimum spacing. That record's hedge then takes at most 19 cycles, and the inhibit release it causes 5 cycles (its held order's first beat 7). | The hold is what keeps the verdict order at any spacing. The corner is built in the window unit bench and was not reached in the top-level regression. |
+| A session command or a loss declaration of the gap timer can enter the merge ahead of a record held by the verdict-order hold. | Both use merge cycles without an eligible token, and every outcome follows merge order. A hold lasts at most one cycle at the ports. |
+| The window proofs are bounded (12, 20, 10 and 24 cycles from reset) at two sessions, a 16-slot window and 2 parked copies per line. The verdict-order fault needs a verdict behind 8 replays, which that size cannot build. | No unbounded proof finished in 900 s. The same properties run at full size as concurrent assertions in the window unit bench and every top-level test. |
 | The tests that flip or read RAM words by name do not run on the synthesized netlist. | The macro tiles are not at the RTL paths in the netlist. |
-| Hold margins at the fast corner are small in units laid out alone (ctrl +2.6 ps, lot_round and tx_build +8.8 ps). | Port delays are relative to an ideal clock, so the figures hold for each unit alone, not for the whole design. |
+| Hold margins at the fast corner are small in units laid out alone (pos_mac +7.7 ps, lot_round and tx_build +8.8 ps). | Port delays are relative to an ideal clock, so the figures hold for each unit alone, not for the whole design. |
 | The register file macros are covered on M4 before routing, and the final DRC checks against that cover. | The macros' abstracts leave a strip of M4 beside the pins that the router could not use cleanly. |
 | The 1R1W arrays are still tiled on 128 x 64 register files, so the 1,024 x 16 order queue uses a quarter of each of its eight tiles. | Area only. Every unit routes. |
 | An order queue rebuild takes at least 1,024 cycles and moves only in cycles without a decision, so continuous decisions stretch it. An underlying queued for the first time during the sweep may start ahead of the re-queued ones. | The sweep walks the queued flags one underlying a cycle, to avoid searching them in one cycle. |
-| Mutant M23 is waived as equivalent by argument, not by a proof. | No equivalence run was made for it. |
-| The equivalence of the whole synthesized design was last proved before parking, and `hedge_q` was laid out before its queue rebuild. | Not rerun. Every routed unit netlist is proved equal to the RTL it was laid out from. |
+| The equivalence of the synthesized whole design is undecided: the equivalence checker left 8 compare points open when its 3,600 s budget ran out (2ce605c). Every routed unit netlist is proved equal to its RTL. | The synthesis stages of the whole design are written compressed under a `.v` name, and the equivalence script appends the macro boxes to them as plain text, so the checker refuses every stage and runs without hints. The script must detect compression by content; a trial with repaired stages showed the checker refusing them on size as well. |
+| Mutant M23 is waived as equivalent by argument. | The equivalence checker, comparing the mutant's netlist with the unit's RTL from reset, gave no answer in its 3,600 s budget. |
