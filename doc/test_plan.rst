@@ -280,7 +280,7 @@ with the line ports constrained to the parser's spacing.
    * - A live fill leaves only after every earlier verdict of its line, and a
        verdict leaves only after the replays pending on its frame.
      - ``order``
-     - 20 cycles
+     - 16 cycles
    * - With the inhibit low, every hole, stale session and record beyond the
        window is gone one or two cycles later. A hole is an unseen number
        from E up to the higher of H and the marks of the session's open
@@ -289,7 +289,7 @@ with the line ports constrained to the parser's spacing.
      - 10 cycles
    * - The head of a line queue enters the merge slot within one cycle.
      - ``queue``
-     - 24 cycles
+     - 20 cycles
 
 Every proof is bounded from reset. The reduced size gives at most two replays
 for a failed verdict, so the fault that the verdict-order hold removes (a

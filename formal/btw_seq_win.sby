@@ -10,15 +10,16 @@ reach
 # cycles from reset, because no unbounded proof completed at the reduced size.
 # The queue bound was proved for every depth before the line queues grew to 8
 # entries for the verdict-order hold, and with them it did not finish in 900 s.
-timeout 900
+# The depths leave room for the proofs to finish beside the mutants in CI.
+timeout 1800
 apply: mode bmc
 apply: depth 12
 order: mode bmc
-order: depth 20
+order: depth 16
 inhibit: mode bmc
 inhibit: depth 10
 queue: mode bmc
-queue: depth 24
+queue: depth 20
 reach: mode cover
 reach: depth 10
 

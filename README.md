@@ -138,10 +138,10 @@ None of the rows below corrupts data, loses or duplicates a record, or hangs.
 | Issue | Reason |
 | --- | --- |
 | The 6-cycle figure at the ports holds for the order at the head of the queue when the gap inhibit clears. An order behind withdrawn (slim build: voided) places starts one cycle later for each such place, and one more to read its order word. | The record that fills the last hole can itself withdraw the head's order. The queue keeps withdrawn places, and the next order's word is read from the RAM. The 4-cycle release of the inhibit is not affected. |
-| The early release of the inhibit predicts only a record taken into the merge on arrival or after one merge slot. A record that waits longer, or is held by the verdict-order hold, releases it later than 4 cycles, never earlier. | At the ports a record waits at most one slot (proved at the reduced size to depth 24, and asserted in every top-level test). Predicting a second held token put the whole design 33.8 ps short of the clock. |
+| The early release of the inhibit predicts only a record taken into the merge on arrival or after one merge slot. A record that waits longer, or is held by the verdict-order hold, releases it later than 4 cycles, never earlier. | At the ports a record waits at most one slot (proved at the reduced size to depth 20, and asserted in every top-level test). Predicting a second held token put the whole design 33.8 ps short of the clock. |
 | At the ports' timing the verdict-order hold can delay one record by one cycle, in one corner: a line's verdict waits one merge slot behind the other line's rollback with 8 replays, and both lines' next records arrive at the minimum spacing. That record's hedge then takes at most 19 cycles, and the inhibit release it causes 5 cycles (its held order's first beat 7). | The hold is what keeps the verdict order at any spacing. The corner is built in the window unit bench and was not reached in the top-level regression. |
 | A session command or a loss declaration of the gap timer can enter the merge ahead of a record held by the verdict-order hold. | Both use merge cycles without an eligible token, and every outcome follows merge order. A hold lasts at most one cycle at the ports. |
-| The window proofs are bounded (12, 20, 10 and 24 cycles from reset) at two sessions, a 16-slot window and 2 parked copies per line. The verdict-order fault needs a verdict behind 8 replays, which that size cannot build. | No unbounded proof finished in 900 s. The same properties run at full size as concurrent assertions in the window unit bench and every top-level test. |
+| The window proofs are bounded (12, 16, 10 and 20 cycles from reset) at two sessions, a 16-slot window and 2 parked copies per line. The verdict-order fault needs a verdict behind 8 replays, which that size cannot build. | No unbounded proof finished in 900 s. The same properties run at full size as concurrent assertions in the window unit bench and every top-level test. |
 | The tests that flip or read RAM words by name do not run on the synthesized netlist. | The macro tiles are not at the RTL paths in the netlist. |
 | Hold margins at the fast corner are small in units laid out alone (pos_mac +7.7 ps, lot_round and tx_build +8.8 ps). | Port delays are relative to an ideal clock, so the figures hold for each unit alone, not for the whole design. |
 | The register file macros are covered on M4 before routing, and the final DRC checks against that cover. | The macros' abstracts leave a strip of M4 beside the pins that the router could not use cleanly. |
