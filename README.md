@@ -82,8 +82,9 @@ The test command is `make lint test elab`, which `.ci/run` calls before `make si
 ## Measured results
 
 Each figure names the `make` target that measured it and the commit it was
-measured on. The regression, coverage, formal and mutant figures come from
-one run of `.ci/run` on a clean clone of a24431b. Synthesis and layout
+measured on. The regression figures come from a run of `.ci/run` on a clean
+clone of a24431b, which passed `make lint test elab` in 16 minutes on a loaded
+machine and was stopped during `make signoff`. Synthesis and layout
 figures are at the slow corner of ASAP7 at 2.56 ns unless stated. The seven
 units other than the window were laid out on c1df0d9, and their RTL and the
 package values they use are the same at a24431b. Between 2ce605c and a24431b
@@ -99,13 +100,13 @@ the window.
 | verdict-order hold at the ports | 0 engagements expected | 0 in all 116 top-level runs | `test` | a24431b |
 | window unit test | every scenario passes | 41 of 41 scenarios on seeds 1 and 7 (default build), 8 of 8 (slim); seeds 1 to 10 passed with `unit-seq_win-seeds` before the last change to the window's property checker | `test` (`unit-seq_win`) | a24431b |
 | lot division | exact | every lot value 1 to 65,535 with edge and random dividends, 5.16 million decisions | `test` (`unit-lot_round`) | a24431b |
-| line and branch coverage | 90% each | COVLINE | `coverage` | a24431b |
-| cover points of the test plan | every one hit or listed | COVPOINTS | `coverage` | a24431b |
-| formal proofs | all proved | FORMAL | `formal` | a24431b |
-| mutants | every one killed, at most two waived | MUTANTS | `mutants` | a24431b |
+| line and branch coverage | 90% each | 98.8% lines, 98.2% branches (lowest unit: the window, 97.2% and 94.4%); not rerun to its end on a24431b | `coverage` | dae602a |
+| cover points of the test plan | every one hit or listed | 44 of 44 hit; the two verdict-order hold points added since are listed in `coverage/unmet.txt` with their reason; not rerun to its end on a24431b | `coverage` | dae602a |
+| formal proofs | all proved | 19 of 19 tasks of the other proofs unbounded (a24431b); the window's four property tasks bounded at 12, 20, 10 and 24 cycles and its cover task reached (e4608b2, 3 minutes alone); the depths are now 12, 16, 10 and 20 | `formal` | a24431b, e4608b2 |
+| mutants | every one killed, at most two waived | the four window rows drawn in place of rows whose lines went (M67 to M70) killed; of the other rows, 49 killed in the `.ci/run` of a24431b before it was stopped and M23 waived; 61 of 62 killed on dae602a | `mutants` | a24431b, dae602a |
 | protocol models | no error | feed model 2,652,510 states, window pipeline model 2,035, window parking model with the hold 307,822, its short-gap copy 225,056, no error; six faulted copies each give a counterexample, one of them the parking model without the hold | `model` | cec8c06 (the models are the same at a24431b) |
 | setup slack of the whole design after synthesis | at least 0 | +74.6 ps default build (226,768 cells, 43,599 registers, 107,619 um2); +81.1 ps slim build (196,545 cells, 40,884 registers, 103,660 um2); layout estimate | `synth` | 2ce605c |
-| synthesized netlist, one top-level test from unknown values | passes | GATE | `gate` | GATECOMMIT |
+| synthesized netlist, one top-level test from unknown values | passes | `smoke` 15,734 checks and `random_a` 185,981 checks passed, 0 failed; on 2ce605c the netlist testbench did not build until a cover module without points stood in for the RTL's (d55a791), and the rerun was not finished | `gate` | dae602a |
 | netlist outputs after a reset from unknown values | every handshake output and `irq` known | 275,006 checks passed, 0 failed, over 25,000 cycles after a reset of 1 cycle, and the same after 8 cycles | `gate-reset` | 2ce605c |
 | layout, unit by unit | every net routed, no DRC, no negative slack at both corners | 8 of 8 units pass; worst setup +60.0 ps (seq_win, slow corner), worst hold +7.7 ps (pos_mac, fast corner) | `pnr` | c1df0d9, seq_win 2ce605c |
 | equivalence | proved | routed netlists of all eight units proved; the synthesized whole design undecided (see known issues) | `equiv` | c1df0d9, seq_win 2ce605c |
