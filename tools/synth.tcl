@@ -140,3 +140,13 @@ foreach line [split [read $results] "\n"] {
 }
 close $results
 close $channel
+
+# an unread or negative slack fails the run
+if {$estimate_slack eq ""} {
+  puts stderr "no slack read from $out/estimate.txt"
+  exit 1
+}
+if {$estimate_slack < 0} {
+  puts stderr "setup missed by the layout estimate: $estimate_slack ps ($estimate_path)"
+  exit 1
+}
