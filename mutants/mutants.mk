@@ -2,6 +2,7 @@ mutants_root := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BUILD ?= build
 MUTANT_JOBS ?= $(shell nproc)
 PYTHON ?= python3
+SBY ?= sby
 
 mutants_build = $(abspath $(BUILD))/mutants
 
@@ -77,13 +78,20 @@ mutants_draw_seq_win_files := \
 	rtl/units/btw_win_pkg.sv \
 	rtl/units/btw_win_range.sv
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-draw mutant-equiv
 
 # every row must be killed by its test, apart from at most two waived rows;
 # MUTANT_IDS runs only the rows named
 mutants:
 	cd $(mutants_root) && $(PYTHON) mutants/run.py --table mutants/table.csv \
 		--build $(mutants_build) --jobs $(MUTANT_JOBS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+
+# sequential equivalence of the row MUTANT with its unit, from reset, by the
+# unit's miter in mutants/equiv
+mutant-equiv:
+	@test -n "$(MUTANT)" || { echo "mutant-equiv: MUTANT must name a row"; exit 1; }
+	cd $(mutants_root) && $(PYTHON) mutants/prove.py --table mutants/table.csv --id $(MUTANT) \
+		--build $(mutants_build)/equiv --sby $(SBY)
 
 mutants_draw_command = $(PYTHON) mutants/draw.py --table mutants/table.csv --seed 1 \
 	--count $(mutants_draw_$(1)_count) $(addprefix --test ,$(mutants_tests)) \
