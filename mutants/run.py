@@ -92,13 +92,13 @@ def stop_all(signum, frame):
     os._exit(128 + signum)
 
 
-def run_test(tree, build, target, timeout, path):
+def run_test(tree, build, target, timeout, path, variables=(), log_name="test.log"):
     environment = dict(os.environ, PATH=path + os.pathsep + os.environ["PATH"])
     os.makedirs(build, exist_ok=True)
-    log = os.path.join(build, "test.log")
+    log = os.path.join(build, log_name)
     start = time.monotonic()
     with open(log, "w") as handle:
-        process = subprocess.Popen(["make", "-C", tree, f"BUILD={build}", target],
+        process = subprocess.Popen(["make", "-C", tree, f"BUILD={build}", *variables, target],
                                    stdout=handle, stderr=subprocess.STDOUT,
                                    env=environment, start_new_session=True)
         ACTIVE.add(process)
@@ -175,6 +175,15 @@ def main():
         result = outcome(code, output)
         if result == "killed":
             shutil.rmtree(tree, ignore_errors=True)
+
+        # a survivor recorded as equivalent must be proved so again, on the
+        # unmutated tree, or it fails
+        if result == "survived" and row["status"].startswith("equivalent"):
+            code, output, proof_seconds = run_test(root, os.path.join(folder, "build"),
+                                                   "mutant-equiv", None, path,
+                                                   [f"MUTANT={row['id']}"], "equiv.log")
+            result = "proved" if code == 0 else "unproved"
+            seconds += proof_seconds
         return row, result, seconds
 
     results = {}
@@ -193,7 +202,7 @@ def main():
     failures = []
     for row in selected:
         result = results[row["id"]]
-        if result == "killed":
+        if result in ("killed", "proved"):
             continue
         if result == "survived" and row["status"].startswith("waived"):
             continue
@@ -202,7 +211,8 @@ def main():
     if args.update:
         for row in selected:
             result = results[row["id"]]
-            if not (result == "survived" and row["status"].startswith("waived")):
+            if not (result == "survived" and row["status"].startswith("waived")
+                    or result == "proved"):
                 row["status"] = result
         with open(args.table, "w", newline="") as handle:
             writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
@@ -210,7 +220,9 @@ def main():
             writer.writerows(rows)
 
     killed = sum(1 for result in results.values() if result == "killed")
-    print(f"mutants: {killed} of {len(results)} killed, {len(waived)} waived")
+    proved = sum(1 for result in results.values() if result == "proved")
+    print(f"mutants: {killed} of {len(results)} killed, {proved} proved equivalent, "
+          f"{len(waived)} waived")
     if len(waived) > MAX_WAIVED:
         failures.append(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed")
     if failures:
