@@ -73,6 +73,7 @@ The test command is `make lint test elab`, which `.ci/run` calls before `make si
 | `make coverage` | line, branch and cover-point coverage of the unit and top-level tests |
 | `make formal` | the formal proofs |
 | `make mutants` | every row of the mutant table against its test |
+| `make mutant-equiv MUTANT=id` | a proof that a surviving mutant is equivalent to its unit from reset |
 | `make model` | the protocol models (outside CI, with the Debian package `rumur`) |
 | `make synth` | synthesis and timing of the full design in both builds (outside CI) |
 | `make pnr` | layout, unit by unit (outside CI) |
@@ -103,7 +104,7 @@ the window.
 | line and branch coverage | 90% each | 98.8% lines, 98.2% branches (lowest unit: the window, 97.2% and 94.4%); not rerun to its end on a24431b | `coverage` | dae602a |
 | cover points of the test plan | every one hit or listed | 44 of 44 hit; the two verdict-order hold points added since are listed in `coverage/unmet.txt` with their reason; not rerun to its end on a24431b | `coverage` | dae602a |
 | formal proofs | all proved | 19 of 19 tasks of the other proofs unbounded (a24431b); the window's four property tasks bounded at 12, 16, 10 and 20 cycles and its cover task reached, 8 minutes beside a mutant run (998f2c8) | `formal` | a24431b, 998f2c8 |
-| mutants | every one killed, at most two waived | the four window rows drawn in place of rows whose lines went (M67 to M70) killed; of the table's rows, 58 killed in the `.ci/run` of a24431b before it was stopped and M23 waived; 61 of 62 killed on dae602a | `mutants` | a24431b, dae602a |
+| mutants | every one killed or proved equivalent, at most two waived | the four window rows drawn in place of rows whose lines went (M67 to M70) killed; of the table's rows, 58 killed in the `.ci/run` of a24431b before it was stopped; 61 of 62 killed on dae602a; M23 survives `unit-orders` and is proved equivalent to the unit from reset (abc pdr, unbounded, 137 s in `make mutants MUTANT_IDS=M23`), so no row is waived | `mutants`, `mutant-equiv` | a24431b, dae602a, M23 on 69e7bf9 |
 | protocol models | no error | feed model 2,652,510 states, window pipeline model 2,035, window parking model with the hold 307,822, its short-gap copy 225,056, no error; six faulted copies each give a counterexample, one of them the parking model without the hold | `model` | cec8c06 (the models are the same at a24431b) |
 | setup slack of the whole design after synthesis | at least 0 | +74.6 ps default build (226,768 cells, 43,599 registers, 107,619 um2); +81.1 ps slim build (196,545 cells, 40,884 registers, 103,660 um2); layout estimate | `synth` | 2ce605c |
 | synthesized netlist, one top-level test from unknown values | passes | `smoke` 15,734 checks and `random_a` 185,981 checks passed, 0 failed; on 2ce605c the netlist testbench did not build until a cover module without points stood in for the RTL's (d55a791), and the rerun was not finished | `gate` | dae602a |
@@ -149,4 +150,3 @@ None of the rows below corrupts data, loses or duplicates a record, or hangs.
 | The 1R1W arrays are still tiled on 128 x 64 register files, so the 1,024 x 16 order queue uses a quarter of each of its eight tiles. | Area only. Every unit routes. |
 | An order queue rebuild takes at least 1,024 cycles and moves only in cycles without a decision, so continuous decisions stretch it. An underlying queued for the first time during the sweep may start ahead of the re-queued ones. | The sweep walks the queued flags one underlying a cycle, to avoid searching them in one cycle. |
 | The equivalence of the synthesized whole design is undecided: the equivalence checker left 8 compare points open when its 3,600 s budget ran out (2ce605c). Every routed unit netlist is proved equal to its RTL. | The synthesis stages of the whole design are written compressed under a `.v` name, and the equivalence script appends the macro boxes to them as plain text, so the checker refuses every stage and runs without hints. The script must detect compression by content; a trial with repaired stages showed the checker refusing them on size as well. |
-| Mutant M23 is waived as equivalent by argument. | The equivalence checker, comparing the mutant's netlist with the unit's RTL from reset, gave no answer in its 3,600 s budget. |
