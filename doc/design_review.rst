@@ -4,9 +4,11 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults that they could
 show. A second review of the plan added cases 15 to 19. The table gives each
-failing case, its severity, the fix and the test or run that covers it. A test
-named here is in ``dv/unit`` (unit tests), in the top-level testbench under
-``dv/tb`` (selected with ``+test=NAME``) or in ``model/``.
+failing case, its severity, the fix and the test or run that covers it. A unit
+test is named by its ``make unit-*`` target, a top-level test by its
+``+test=NAME`` (every one is in the regression lists of ``dv/tb.mk``), and a
+run by its ``make`` target. The checkers named here are the bound checkers in
+``rtl/chk``, which run in every test that binds them.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +29,8 @@ named here is in ``dv/unit`` (unit tests), in the top-level testbench under
        underlying are discarded and it does not start. In the slim build an
        abort voids the unstarted order.
      - ``unit-orders`` (abort wait); top-level ``late_fail`` (line B fill on
-       the same underlying swept around line A's last beat) and ``rollback``
+       the same underlying swept around line A's last beat, both builds) and
+       ``rollback``
    * - 2
      - Both lines carry numbers 100 to 107. A fails, B's parked copies become
        replays pending on B's frame, and B fails before the replays reach the
@@ -64,7 +67,9 @@ named here is in ``dv/unit`` (unit tests), in the top-level testbench under
      - medium
      - 16 entries are kept for critical events. Past those, a sticky status
        bit is set and hedging is inhibited until the host clears it.
-     - ``unit-ctrl`` (event queue thresholds)
+     - ``unit-ctrl`` (event queue thresholds); top-level ``evq``
+       (informational events up to 48, then critical ones up to 64 and the
+       overflow inhibit)
    * - 7
      - The 4-cycle resume was measured from the window's input, so it took 6
        to 8 cycles from the MAC beat.
@@ -86,7 +91,7 @@ named here is in ``dv/unit`` (unit tests), in the top-level testbench under
      - A second reciprocal path for the cap runs in parallel, and candidate
        quantities are formed alongside.
      - ``unit-lot_round``; the latency maximum printed by the top-level
-       tests (18 cycles)
+       tests (18 cycles); ``make synth`` (timing at the slow corner)
    * - 9
      - The residual add followed by the in-flight subtraction, and the
        negation, band compare and saturation in series, exceed 2.56 ns.
@@ -100,7 +105,10 @@ named here is in ``dv/unit`` (unit tests), in the top-level testbench under
      - medium
      - Check bits follow the Hamming bound per word: 9 for the 163-bit lot
        entry.
-     - ``unit-common`` (SECDED at 163 bits); ``unit-lot_round`` (flips)
+     - ``unit-common`` (SECDED at 163 bits); ``unit-lot_round``,
+       ``unit-pos_mac``, ``unit-orders`` and ``unit-ctrl`` (flips); top-level
+       ``bitflip``, ``bitflip_queue`` and ``bitflip_events`` (single and
+       double flips at both ends of each array's word)
    * - 11
      - A 32-bit reciprocal is far off for small lots, and a shift-subtract
        divider per lot write backs up the command queue.
@@ -130,7 +138,9 @@ named here is in ``dv/unit`` (unit tests), in the top-level testbench under
      - medium
      - The in-flight register is set by the start and read at the first lot
        stage, so only decisions that passed it before the start are stale.
-     - ``unit-orders`` (stale discard); ``unit-lot_round``
+     - ``unit-orders`` (stale discard); ``unit-lot_round``; top-level
+       ``load`` (both lines at full rate, fills concentrated on one
+       underlying)
    * - 15
      - The previous message's commit op clears the next order's in-flight
        units, so a hedge is sent twice.
@@ -267,8 +277,8 @@ account.
        verdict behind it waits as well.
      - window checker (verdict before the line's next fill, replays before
        their verdict); ``unit-seq_win`` (records held behind their line's
-       verdict, next records 1 to 8 cycles after it); the window proof's
-       order task
+       verdict, next records 1 to 8 cycles after it); ``make formal``
+       (window proof, ``order`` task)
    * - 26
      - A held live record reaches the positions late, so its hedge misses
        the 20-cycle figure.
@@ -278,8 +288,9 @@ account.
        other line's rollback with 8 replays, and both next records at the
        minimum spacing), which gives at most 19 cycles.
      - ``unit-seq_win`` (port-timing corner, 4 holds of one cycle; random
-       scenario at port timing with no hold over one cycle); top-level hold
-       cover points (no hold in the regression) and the latency maximum
+       scenario at port timing with no hold over one cycle); ``make
+       coverage`` (hold cover points, not hit in the top-level regression);
+       the latency maximum printed by the top-level tests
    * - 27
      - The record that fills the last hole is held, so the inhibit clears
        later than 4 cycles after its quantity beat. A loss declaration of the
@@ -291,7 +302,8 @@ account.
        ports lasts at most one cycle in the corner above. Listed as a known
        issue.
      - early-release checker (exact release, one-slot wait bound);
-       ``unit-seq_win`` release bounds; the window proof's inhibit task
+       ``unit-seq_win`` release bounds; ``make formal`` (window proof,
+       ``inhibit`` task)
    * - 28
      - Two tokens reach the window in one cycle, or a failed verdict travels
        with the record that fills the last hole, and the early release reads
@@ -305,7 +317,7 @@ account.
        more than one.
      - early-release checker; ``unit-seq_win`` (two tokens in one cycle, a
        rollback just before a gap closes, records after one and two slots);
-       the window proof's inhibit and queue tasks
+       ``make formal`` (window proof, ``inhibit`` and ``queue`` tasks)
    * - 29
      - The hold and the line queue have no stated bound, and a full line
        queue drops a record because the MAC cannot be stalled.
@@ -314,5 +326,5 @@ account.
        spacing (8 replay slots, up to 3 taken by the other line's records,
        and the verdict's own), which leaves at most 5 tokens queued.
      - window checker (no token pushed into a full queue);
-       ``unit-seq_win`` (longest hold 8 cycles); the parking model's queue
-       bound
+       ``unit-seq_win`` (longest hold 8 cycles); ``make model`` (the
+       parking model's queue bound)
