@@ -297,9 +297,10 @@ Records and verdicts of both lines pass through one merge. A record enters the
 merge 2 cycles after the MAC beat that completes its quantity, and a verdict 2
 cycles after the frame's ``tlast`` beat. When both lines present a token in the
 same cycle, line A's goes first and line B's follows one cycle later. Session
-commands from the host enter the merge in cycles with no token. Every outcome
-below depends only on this merge order, and each token gets the result it
-would get if tokens were handled one at a time.
+commands from the host and the gap timer's loss declarations enter the merge
+in cycles with no token. Every outcome below depends only on this merge order,
+and each token gets the result it would get if tokens were handled one at a
+time.
 
 Session state
 ~~~~~~~~~~~~~
@@ -448,6 +449,10 @@ declared lost (one ``LOST`` event with the first lost number and the count,
 ``WIN_LOST``), E advances past them, and the timer restarts with a new mark if
 holes below H remain. A failed verdict that reopens a hole restarts the timer
 with a full period. Later copies of lost numbers are dropped as duplicates.
+A record that fills one of those holes is therefore accepted when it reaches
+the merge ahead of the declaration, and dropped as a duplicate when it
+follows it. The declaration covers only the numbers that are still unseen
+when it enters the merge.
 
 Option table
 ------------
