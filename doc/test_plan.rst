@@ -41,8 +41,7 @@ end and compares them with the reference model.
      - ``dup_b``, ``both_fail``, ``fail_long``, ``same_cycle``, ``random_ab``
    * - Verdict-order hold of a line's records behind its queued verdict
      - ``unit-seq_win``
-     - ``verdict_backlog``, ``random_ab``, ``load``,
-       ``verdict_backlog``
+     - ``verdict_backlog``, ``random_ab``, ``load``
    * - Option table with separately protected words, scrubber, host writes
        racing a lookup
      - ``unit-pos_mac``
@@ -62,7 +61,7 @@ end and compares them with the reference model.
      - ``smoke``, ``random_a``, ``kill``, ``kill_last``, ``late_fail``
    * - SECDED, RAM wrappers and the FIFO
      - ``unit-common``
-     - ``bitflip``
+     - ``bitflip``, ``bitflip_queue``, ``bitflip_fifo``, ``bitflip_events``
    * - Host registers, command queue, counters, event queue with its
        critical reserve
      - ``unit-ctrl``
@@ -220,16 +219,16 @@ which the window sees them.
      - ``bitflip``
    * - ``order_single_flip``
      - an ``ECC_ORD_CORR`` increment
-     - none at the top level
+     - ``bitflip_queue``
    * - ``order_double_flip``
      - an ``ECC_ORD_UNCORR`` increment
-     - none at the top level
+     - ``bitflip_queue``, ``bitflip_fifo``
    * - ``event_single_flip``
      - an ``ECC_EVQ_CORR`` increment
-     - none at the top level
+     - ``bitflip_events``
    * - ``event_double_flip``
      - an ``ECC_EVQ_UNCORR`` increment
-     - none at the top level
+     - ``bitflip_events``
    * - ``event_queue_full``
      - the event queue refusing a critical event
      - ``evq``
@@ -238,10 +237,12 @@ which the window sees them.
 coverage, runs the regression's top-level tests and ``stale`` in both builds,
 and prints every cover point with its count. It fails when a cover point is
 never hit, unless ``coverage/unmet.txt`` lists it with a reason, and when a
-cover point of the data is missing from this table or the reverse. Top-level
-bit flips reach the option, position and lot RAMs only, so the order and event
-queue points are listed as unmet at this level, and those RAMs are flipped in
-``unit-orders`` and ``unit-ctrl``.
+cover point of the data is missing from this table or the reverse. The
+top-level tests flip bits in every RAM: ``bitflip`` in the option, position
+and lot RAMs, ``bitflip_queue`` in the unstarted-order and queue RAMs,
+``bitflip_fifo`` in the queue RAM and ``bitflip_events`` in the event queue
+RAM. Every flip point is therefore hit at the top level, and the order and
+event queue RAMs are also flipped in ``unit-orders`` and ``unit-ctrl``.
 
 The two ``record_hold`` points are expected to stay at 0 in the top-level
 regression. The frame format keeps a line's next record at least 9 cycles
