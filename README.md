@@ -100,11 +100,11 @@ the window.
 | verdict-order hold at the ports | 0 engagements expected | 0 in all 116 top-level runs | `test` | a24431b |
 | window unit test | every scenario passes | 41 of 41 scenarios on seeds 1 and 7 (default build), 8 of 8 (slim); seeds 1 to 10 passed with `unit-seq_win-seeds` before the last change to the window's property checker | `test` (`unit-seq_win`) | a24431b |
 | lot division | exact | every lot value 1 to 65,535 with edge and random dividends, 5.16 million decisions | `test` (`unit-lot_round`) | a24431b |
-| line and branch coverage | 90% each | 98.8% lines, 98.2% branches (lowest unit: the window, 97.2% and 94.4%); not rerun to its end on a24431b | `coverage` | dae602a |
-| cover points of the test plan | every one hit or listed | 44 of 44 hit; the two verdict-order hold points added since are listed in `coverage/unmet.txt` with their reason; not rerun to its end on a24431b | `coverage` | dae602a |
+| line and branch coverage | 90% each | 99.0% lines (861 of 870), 98.2% branches (760 of 774); lowest unit the window, 98.0% and 94.3%; 60 top-level runs (both builds and `stale`, seed 1) and 12 unit runs, all passed | `coverage` | 007621b |
+| cover points of the test plan | every one hit or listed | 44 of 46 hit, the order and event queue flip points among them; the two verdict-order hold points stayed at 0 and are listed in `coverage/unmet.txt` with their reason | `coverage` | 007621b |
 | formal proofs | all proved | 19 of 19 tasks of the other proofs unbounded (a24431b); the window's four property tasks bounded at 12, 16, 10 and 20 cycles and its cover task reached, 8 minutes beside a mutant run (998f2c8) | `formal` | a24431b, 998f2c8 |
 | mutants | every one killed, at most two waived | the four window rows drawn in place of rows whose lines went (M67 to M70) killed; of the table's rows, 58 killed in the `.ci/run` of a24431b before it was stopped and M23 waived; 61 of 62 killed on dae602a | `mutants` | a24431b, dae602a |
-| protocol models | no error | feed model 2,652,510 states, window pipeline model 2,035, window parking model with the hold 307,822, its short-gap copy 225,056, no error; six faulted copies each give a counterexample, one of them the parking model without the hold | `model` | cec8c06 (the models are the same at a24431b) |
+| protocol models | no error | feed model 2,652,510 states, window pipeline model 2,035, window parking model with the hold 307,822, its short-gap copy 225,056 with the hold's cover reached, no error; six faulted copies each give a counterexample, one of them the parking model without the hold | `model` | 007621b |
 | setup slack of the whole design after synthesis | at least 0 | +74.6 ps default build (226,768 cells, 43,599 registers, 107,619 um2); +81.1 ps slim build (196,545 cells, 40,884 registers, 103,660 um2); layout estimate | `synth` | 2ce605c |
 | synthesized netlist, one top-level test from unknown values | passes | `smoke` 15,734 checks and `random_a` 185,981 checks passed, 0 failed; on 2ce605c the netlist testbench did not build until a cover module without points stood in for the RTL's (d55a791), and the rerun was not finished | `gate` | dae602a |
 | netlist outputs after a reset from unknown values | every handshake output and `irq` known | 275,006 checks passed, 0 failed, over 25,000 cycles after a reset of 1 cycle, and the same after 8 cycles | `gate-reset` | 2ce605c |
