@@ -650,7 +650,7 @@ flag, the lot entry, and the in-flight units I (the signed units of the message
 in flight when it is for this underlying, else zero). The order is:
 
 1. R_eff = R − I × 2^16. No order when the underlying is frozen or lot is zero.
-2. A = |R_eff| and the side is a sale when R_eff > 0, else a buy. Let σ be +1
+2. A = \|R_eff\| and the side is a sale when R_eff > 0, else a buy. Let σ be +1
    for a sale and −1 for a buy.
 3. No order when A < band × 2^16. A residual exactly at the band is hedged.
 4. D = floor(A / 2^16) and f = A mod 2^16. When D ≥ lot × 65,536, D is set to
