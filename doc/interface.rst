@@ -297,9 +297,10 @@ Records and verdicts of both lines pass through one merge. A record enters the
 merge 2 cycles after the MAC beat that completes its quantity, and a verdict 2
 cycles after the frame's ``tlast`` beat. When both lines present a token in the
 same cycle, line A's goes first and line B's follows one cycle later. Session
-commands from the host enter the merge in cycles with no token. Every outcome
-below depends only on this merge order, and each token gets the result it
-would get if tokens were handled one at a time.
+commands from the host and the gap timer's loss declarations enter the merge
+in cycles with no token. Every outcome below depends only on this merge order,
+and each token gets the result it would get if tokens were handled one at a
+time.
 
 Session state
 ~~~~~~~~~~~~~
@@ -448,6 +449,10 @@ declared lost (one ``LOST`` event with the first lost number and the count,
 ``WIN_LOST``), E advances past them, and the timer restarts with a new mark if
 holes below H remain. A failed verdict that reopens a hole restarts the timer
 with a full period. Later copies of lost numbers are dropped as duplicates.
+A record that fills one of those holes is therefore accepted when it reaches
+the merge ahead of the declaration, and dropped as a duplicate when it
+follows it. The declaration covers only the numbers that are still unseen
+when it enters the merge.
 
 Option table
 ------------
@@ -645,7 +650,7 @@ flag, the lot entry, and the in-flight units I (the signed units of the message
 in flight when it is for this underlying, else zero). The order is:
 
 1. R_eff = R − I × 2^16. No order when the underlying is frozen or lot is zero.
-2. A = |R_eff| and the side is a sale when R_eff > 0, else a buy. Let σ be +1
+2. A = \|R_eff\| and the side is a sale when R_eff > 0, else a buy. Let σ be +1
    for a sale and −1 for a buy.
 3. No order when A < band × 2^16. A residual exactly at the band is hedged.
 4. D = floor(A / 2^16) and f = A mod 2^16. When D ≥ lot × 65,536, D is set to
