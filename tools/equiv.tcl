@@ -34,7 +34,9 @@ foreach stage [glob -nocomplain -directory $folder/in/stages *.v *.v.gz] {
   set channel [open $stage rb]
   set text [read $channel]
   close $channel
-  if {[string match *.gz $stage]} {
+  # synthesis writes compressed stages under a .v name, so the first two
+  # bytes tell, not the name
+  if {[string range $text 0 1] eq "\x1f\x8b"} {
     set text [zlib gzip [zlib gunzip $text][encoding convertto utf-8 $boxes]]
   } else {
     append text [encoding convertto utf-8 $boxes]
