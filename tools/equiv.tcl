@@ -86,7 +86,7 @@ puts $job "clock: \['clk'\]"
 puts $job "hints: \['in/stages'\]"
 puts $job "report_json: 'report.json'"
 puts $job "log_file: 'equiv.log'"
-puts $job "budget_wall_s: 3600"
+puts $job "budget_wall_s: $::env(EQUIV_BUDGET_S)"
 close $job
 
 # The checker refuses inputs in its working folder, so they lie in in/.
