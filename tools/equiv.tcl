@@ -25,21 +25,47 @@ exec $::env(SYNTH) ref --top $top {*}$box_options --ignore-assertions \
   --findings $folder/in/ref.found -o $folder/in/ref.v \
   {*}$rtl_options -f $folder/in/sources.f >& $folder/ref.log
 
+# Synthesis packs large stages with gzip under their .v name and keeps in the
+# header's time field a length that the checker holds the unpacked text to. A
+# stage that outgrows it, or loses the header, is refused, so the header is
+# kept and that length raised by the bytes appended.
+proc append_packed {data extra} {
+  binary scan $data @3cu@4iu flags length
+  set end 10
+  if {$flags & 4} {
+    binary scan $data @${end}su extra_length
+    incr end [expr {2 + $extra_length}]
+  }
+  foreach flag {8 16} {
+    if {$flags & $flag} {
+      set end [expr {[string first "\0" $data $end] + 1}]
+    }
+  }
+  set header [string replace [string range $data 0 [expr {$end - 1}]] 4 7 \
+    [binary format i [expr {$length + [string length $extra]}]]]
+  if {$flags & 2} {
+    append header [binary format s [expr {[zlib crc32 $header] & 0xffff}]]
+  }
+  set text [zlib gunzip $data]
+  append text $extra
+  return [string cat $header [zlib deflate $text] \
+    [binary format ii [zlib crc32 $text] [string length $text]]]
+}
+
 # The stages name the macros without declaring them, and the checker leaves out
 # any stage it cannot read, so each gets the boxes of the reference appended.
-set channel [open $folder/in/ref.v.boxes r]
+set channel [open $folder/in/ref.v.boxes rb]
 set boxes [read $channel]
 close $channel
 foreach stage [glob -nocomplain -directory $folder/in/stages *.v *.v.gz] {
   set channel [open $stage rb]
   set text [read $channel]
   close $channel
-  # synthesis writes compressed stages under a .v name, so the first two
-  # bytes tell, not the name
+  # the name does not tell a packed stage, its first two bytes do
   if {[string range $text 0 1] eq "\x1f\x8b"} {
-    set text [zlib gzip [zlib gunzip $text][encoding convertto utf-8 $boxes]]
+    set text [append_packed $text $boxes]
   } else {
-    append text [encoding convertto utf-8 $boxes]
+    append text $boxes
   }
   set channel [open $stage wb]
   puts -nonewline $channel $text
