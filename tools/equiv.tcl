@@ -113,6 +113,11 @@ puts $job "hints: \['in/stages'\]"
 puts $job "report_json: 'report.json'"
 puts $job "log_file: 'equiv.log'"
 puts $job "budget_wall_s: $::env(EQUIV_BUDGET_S)"
+foreach {name key} {EQUIV_THREADS threads EQUIV_RSS_GB budget_rss_gb} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    puts $job "$key: $::env($name)"
+  }
+}
 close $job
 
 # The checker refuses inputs in its working folder, so they lie in in/.

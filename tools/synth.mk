@@ -110,6 +110,9 @@ EQUIV_RESET ?=
 EQUIV_RESET_CYCLES ?= 1
 # wall-clock limit of the check in seconds; running out of it is a failure
 EQUIV_BUDGET_S ?= 3600
+# threads and memory limit (GB) of the check; empty leaves the checker's own
+EQUIV_THREADS ?=
+EQUIV_RSS_GB ?=
 EQUIV_UNIT_NETLIST = $(if $(EQUIV_NETLIST),$(abspath $(EQUIV_NETLIST)),$(if $(ROUTED),$(EQUIV_ROUTED),$(BUILD_DIR)/synth-unit/$(UNIT)/$(UNIT).v))
 EQUIV_UNIT_STAGES = $(if $(EQUIV_NETLIST),$(dir $(abspath $(EQUIV_NETLIST)))stages,$(BUILD_DIR)/synth-unit/$(UNIT)/stages)
 
@@ -128,6 +131,7 @@ else
 endif
 	. $(BUILD_DIR)/syn/flow.env && SYNTH=$(SYNTH) EQUIV=$(EQUIV) \
 		EQUIV_RESET="$(EQUIV_RESET)" EQUIV_RESET_CYCLES=$(EQUIV_RESET_CYCLES) \
-		EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) \
+		EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_THREADS=$(EQUIV_THREADS) \
+		EQUIV_RSS_GB=$(EQUIV_RSS_GB) \
 		tclsh tools/equiv.tcl $(EQUIV_DIR) $(EQUIV_TOP) -f $(MACROS_F) \
 		$(if $(UNIT),-y rtl/units $(UNIT_PARAMS:%=-G%),$(PARAMS_default))
