@@ -109,7 +109,7 @@ the window.
 | synthesized netlist, one top-level test from unknown values | passes | `smoke` 15,734 checks and `random_a` 185,981 checks passed, 0 failed; on 2ce605c the netlist testbench did not build until a cover module without points stood in for the RTL's (d55a791), and the rerun was not finished | `gate` | dae602a |
 | netlist outputs after a reset from unknown values | every handshake output and `irq` known | 275,006 checks passed, 0 failed, over 25,000 cycles after a reset of 1 cycle, and the same after 8 cycles | `gate-reset` | 2ce605c |
 | layout, unit by unit | every net routed, no DRC, no negative slack at both corners | 8 of 8 units pass; worst setup +60.0 ps (seq_win, slow corner), worst hold +7.7 ps (pos_mac, fast corner) | `pnr` | c1df0d9, seq_win 2ce605c |
-| equivalence | proved | routed netlists of all eight units proved; the synthesized whole design undecided (see known issues) | `equiv` | c1df0d9, seq_win 2ce605c |
+| equivalence | proved | routed netlists of all eight units proved; the synthesized whole design (default build) proved equal to its RTL at all 8,307 compare points (119 outputs, 8,188 macro pins) in 806 s with the synthesis stages as hints | `equiv` | units c1df0d9, seq_win 2ce605c, whole design 2eacc2f |
 
 Layout per unit (`make pnr`, slack in ps at 2.56 ns, area of cells and macros):
 
@@ -148,5 +148,4 @@ None of the rows below corrupts data, loses or duplicates a record, or hangs.
 | The register file macros are covered on M4 before routing, and the final DRC checks against that cover. | The macros' abstracts leave a strip of M4 beside the pins that the router could not use cleanly. |
 | The 1R1W arrays are still tiled on 128 x 64 register files, so the 1,024 x 16 order queue uses a quarter of each of its eight tiles. | Area only. Every unit routes. |
 | An order queue rebuild takes at least 1,024 cycles and moves only in cycles without a decision, so continuous decisions stretch it. An underlying queued for the first time during the sweep may start ahead of the re-queued ones. | The sweep walks the queued flags one underlying a cycle, to avoid searching them in one cycle. |
-| The equivalence of the synthesized whole design is undecided: the equivalence checker left 8 compare points open when its 3,600 s budget ran out (2ce605c). Every routed unit netlist is proved equal to its RTL. | The synthesis stages of the whole design are written compressed under a `.v` name, and the equivalence script appends the macro boxes to them as plain text, so the checker refuses every stage and runs without hints. The script must detect compression by content; a trial with repaired stages showed the checker refusing them on size as well. |
 | Mutant M23 is waived as equivalent by argument. | The equivalence checker, comparing the mutant's netlist with the unit's RTL from reset, gave no answer in its 3,600 s budget. |
