@@ -49,6 +49,9 @@ module btw_seq_win_prop_chk
   logic [   NumLines-1:0][CountWidth-1:0] fails_out;
   logic [   NumLines-1:0]                 out_fail;
   logic                                   reapplied;
+  logic [  SlotWidth-1:0]                 reapplied_slot;
+  logic [   SeqWidth-1:0]                 reapplied_seq;
+  logic                                   window_known;
   logic                                   reason;
   logic [   NumLines-1:0][           2:0] waited;
 
@@ -131,14 +134,22 @@ module btw_seq_win_prop_chk
   // earlier items, and either can leave after a later command of its session.
   typedef logic [NumSessions-1:0][CountWidth-1:0] epochs_t;
 
-  int          applied      [number_key_t];
-  int          pending_on   [number_key_t];
-  number_key_t pending      [    NumLines] [$];
-  epochs_t     replay_epochs[           $];
-  epochs_t     epoch_slot;
-  epochs_t     epoch_stage;
-  epochs_t     fill_epochs;
-  number_key_t fill_key;
+  // a decided replay, with the line it is sent on
+  typedef struct packed {
+    logic    line;
+    epochs_t epochs;
+  } replay_note_t;
+
+  int           applied         [number_key_t];
+  int           pending_on      [number_key_t];
+  number_key_t  pending         [    NumLines] [$];
+  replay_note_t decided_replays [           $];
+  epochs_t      epoch_slot;
+  epochs_t      epoch_stage;
+  epochs_t      fill_epochs;
+  number_key_t  fill_key;
+  logic         passes_rollback;
+  replay_note_t replay_note;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -157,15 +168,18 @@ module btw_seq_win_prop_chk
   always @(posedge clk) begin
     if (!rst_n) begin
       applied.delete();
+      pending_on.delete();
       for (int line = 0; line < NumLines; line++) pending[line].delete();
-      replay_epochs.delete();
+      decided_replays.delete();
       reapplied = 1'b0;
     end else begin
       reapplied = 1'b0;
+
       // replays leave in the order in which failed verdicts decided them
       for (int e = 0; e < ParkPerLine; e++) begin
-        if (replay[e]) replay_epochs.push_back(epoch);
+        if (replay[e]) decided_replays.push_back('{line: !op.line, epochs: epoch});
       end
+
       for (int line = 0; line < NumLines; line++) begin
         if (out_verdict[line]) begin
           foreach (pending[line][k]) begin
@@ -180,17 +194,49 @@ module btw_seq_win_prop_chk
           pending[line].delete();
         end
       end
+
       // A live fill may pass a failed verdict of the other line that waits
       // behind replays, so a number can be applied again while its earlier
-      // application is pending on a line whose failure is decided but not
-      // yet sent. The interlock keeps that line's later fills behind it.
+      // application is pending on that line, whose failure is decided but
+      // not yet sent. Replays never pass a verdict, and the interlock keeps
+      // a line's own fills behind its verdicts, so neither is excused.
       if (out_fill) begin
         fill_epochs = epoch_stage;
-        if (fill_item.replay && replay_epochs.size() != 0) fill_epochs = replay_epochs.pop_front();
+        if (fill_item.replay) begin
+          // A replay with no decided replay queued means that the checker and
+          // the window disagree, so it fails rather than take the live epoch.
+          a_replay_decided :
+          assert (decided_replays.size() != 0)
+          else
+            $error(
+                "line %0d replay of number %0d of session %0d leaves with no decided replay queued",
+                fill_item.line,
+                fill_item.seq,
+                fill_item.slot
+            );
+          if (decided_replays.size() != 0) begin
+            replay_note = decided_replays.pop_front();
+            a_replay_line :
+            assert (replay_note.line == fill_item.line)
+            else
+              $error(
+                  "replay of number %0d of session %0d leaves on line %0d, the next decided replay is on line %0d",
+                  fill_item.seq,
+                  fill_item.slot,
+                  fill_item.line,
+                  replay_note.line
+              );
+            fill_epochs = replay_note.epochs;
+          end
+        end
         fill_key = {fill_item.slot, fill_item.seq, fill_epochs[fill_item.slot]};
-        if (applied.exists(fill_key) && !(pending_on.exists(fill_key)
-            && fails_decided[pending_on[fill_key]] != fails_out[pending_on[fill_key]])) begin
+        passes_rollback = !fill_item.replay && pending_on.exists(fill_key) &&
+            pending_on[fill_key] != int'(fill_item.line) &&
+            fails_decided[pending_on[fill_key]] != fails_out[pending_on[fill_key]];
+        if (applied.exists(fill_key) && !passes_rollback) begin
           reapplied = 1'b1;
+          reapplied_slot = fill_item.slot;
+          reapplied_seq = fill_item.seq;
         end
         applied[fill_key] = applied.exists(fill_key) ? applied[fill_key] + 1 : 1;
         if (fill_item.pending) begin
@@ -213,7 +259,14 @@ module btw_seq_win_prop_chk
 
   always_comb begin
     reason = 1'b0;
+    window_known = 1'b1;
     for (int s = 0; s < NumSessions; s++) begin
+      if ($isunknown(ses[s].enabled)) window_known = 1'b0;
+      else if (ses[s].enabled && $isunknown(
+              {ses[s].stale, ses[s].commit_point, ses[s].committed_end, rows[s]}
+          )) begin
+        window_known = 1'b0;
+      end
       point[s] = ses[s].commit_point[OffWidth-1:0];
       top[s]   = ses[s].committed_end - point[s];
       if (top[s] > OffWidth'(WindowSize)) top[s] = '0;
@@ -231,6 +284,12 @@ module btw_seq_win_prop_chk
       end
     end
     for (int line = 0; line < NumLines; line++) begin
+      if ($isunknown({frame[line].open, frame[line].beyond})) window_known = 1'b0;
+      else if (frame[line].open && $isunknown(
+              {frame[line].slot, frame[line].pend, frame[line].mark_end}
+          )) begin
+        window_known = 1'b0;
+      end
       if (frame[line].open && frame[line].beyond) reason = 1'b1;
     end
   end
@@ -277,39 +336,90 @@ module btw_seq_win_prop_chk
   endclocking
   default disable iff (!rst_n);
 
+  // An unknown input would turn an antecedent or a bookkeeping step off
+  // without a failure, so every input the checker reads must be known.
+  a_known_controls :
+  assert property (!$isunknown(
+      {fill_valid, op.op, op.line, result.accept, result.verdict, replay, replay_open, gap_inhibit}
+  ) && !$isunknown(
+      {rec_valid, vrd_valid, head_valid, pop}
+  ))
+  else $error("window controls unknown");
+
+  a_known_item :
+  assert property (fill_valid |-> !$isunknown(
+      {
+        fill_item.kind,
+        fill_item.line,
+        fill_item.pending,
+        fill_item.replay,
+        fill_item.slot,
+        fill_item.seq,
+        fill_item.verdict_valid,
+        fill_item.verdict_good,
+        fill_item.verdict_line
+      }
+  ))
+  else $error("window output item unknown");
+
+  a_known_decision :
+  assert property (result.verdict |-> !$isunknown(result.verdict_good))
+  else $error("line %0d verdict decided with an unknown outcome", op.line);
+
+  a_known_command :
+  assert property (op.op == MRG_SES |-> !$isunknown(op.rec.slot))
+  else $error("session command with an unknown session");
+
+  a_known_window :
+  assert property (window_known)
+  else $error("window state unknown in an enabled session or an open frame");
+
   // a number is applied again only after its application was rolled back
   a_no_reapply :
-  assert property (!reapplied);
+  assert property (!reapplied)
+  else
+    $error(
+        "number %0d of session %0d applied again before its earlier application was rolled back",
+        reapplied_seq,
+        reapplied_slot
+    );
 
   // a line's verdict precedes the fills of its next frame
   a_verdict_before_next_frame_a :
   assert property (out_live && fill_item.line == LineA |-> verdicts_out_now[LineA] == $past(
       verdicts_decided[LineA], 2
-  ));
+  ))
+  else $error("line 0 fill ahead of a verdict of its line decided before it");
 
   a_verdict_before_next_frame_b :
   assert property (out_live && fill_item.line == LineB |-> verdicts_out_now[LineB] == $past(
       verdicts_decided[LineB], 2
-  ));
+  ))
+  else $error("line 1 fill ahead of a verdict of its line decided before it");
 
   // a frame's pending replays precede its verdict
   a_replays_before_verdict_a :
   assert property (out_verdict[LineA] |-> !snap_empty[LineA]
-      && replays_out[LineA] == replays_due[LineA]);
+      && replays_out[LineA] == replays_due[LineA])
+  else $error("line 0 verdict sent undecided or ahead of a replay pending on its frame");
 
   a_replays_before_verdict_b :
   assert property (out_verdict[LineB] |-> !snap_empty[LineB]
-      && replays_out[LineB] == replays_due[LineB]);
+      && replays_out[LineB] == replays_due[LineB])
+  else $error("line 1 verdict sent undecided or ahead of a replay pending on its frame");
 
   // the early release looks two merge slots ahead at most
   a_inhibit_held :
-  assert property (!gap_inhibit && reason ##1 reason |=> !reason);
+  assert property (!gap_inhibit && reason ##1 reason |=> !reason)
+  else $error("inhibit low for more than two cycles while a reason stands");
 
   a_queue_bound_a :
-  assert property (crowded == '0 |-> waited[LineA] <= 3'(QueueBound));
+  assert property (crowded == '0 |-> waited[LineA] <= 3'(QueueBound))
+  else $error("line 0 queue head waited %0d cycles", waited[LineA]);
 
   a_queue_bound_b :
-  assert property (crowded == '0 |-> waited[LineB] <= 3'(QueueBound));
+  assert property (crowded == '0 |-> waited[LineB] <= 3'(QueueBound))
+  else $error("line 1 queue head waited %0d cycles", waited[LineB]);
 
 endmodule
 
