@@ -291,6 +291,16 @@ with the line ports constrained to the parser's spacing.
      - ``queue``
      - 20 cycles
 
+At full size the checker tells a number's applications apart by the count of
+its session's commands in the cycle in which the merge slot decided them. A
+replay takes the count of the cycle in which its failed verdict was decided,
+so the checker keeps the decided replays with their lines in decision order.
+A replay that leaves while none is queued, or on another line than the next
+one, fails the checker. A live fill is excused from the first property only
+while the number's earlier application is pending on the other line and that
+line's failed verdict is decided and not yet sent. An unknown value in any
+input that the checker reads also fails it.
+
 Every proof is bounded from reset. The reduced size gives at most two replays
 for a failed verdict, so the fault that the verdict-order hold removes (a
 verdict behind 8 replays) cannot be built there, and the hold is exercised by
