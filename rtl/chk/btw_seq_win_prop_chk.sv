@@ -148,6 +148,7 @@ module btw_seq_win_prop_chk
   epochs_t      epoch_stage;
   epochs_t      fill_epochs;
   number_key_t  fill_key;
+  number_key_t  settled_key;
   logic         passes_rollback;
   replay_note_t replay_note;
 
@@ -182,13 +183,23 @@ module btw_seq_win_prop_chk
 
       for (int line = 0; line < NumLines; line++) begin
         if (out_verdict[line]) begin
-          foreach (pending[line][k]) begin
-            if (out_fail[line]) applied[pending[line][k]]--;
-            if (pending_on.exists(pending[line][k]) && pending_on[pending[line][k]] == line) begin
-              pending_on.delete(pending[line][k]);
+          for (int k = 0; k < pending[line].size(); k++) begin
+            settled_key = pending[line][k];
+            a_pending_applied :
+            assert (applied.exists(settled_key) && applied[settled_key] > 0)
+            else
+              $error(
+                  "number %0d of session %0d settled on line %0d with no application counted",
+                  settled_key[CountWidth+:SeqWidth],
+                  settled_key[CountWidth+SeqWidth+:SlotWidth],
+                  line
+              );
+            if (out_fail[line]) applied[settled_key]--;
+            if (pending_on.exists(settled_key) && pending_on[settled_key] == line) begin
+              pending_on.delete(settled_key);
             end
-            if (applied.exists(pending[line][k]) && applied[pending[line][k]] == 0) begin
-              applied.delete(pending[line][k]);
+            if (applied.exists(settled_key) && applied[settled_key] == 0) begin
+              applied.delete(settled_key);
             end
           end
           pending[line].delete();
