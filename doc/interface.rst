@@ -317,7 +317,11 @@ The host enables a session with its first expected number, which becomes E
 state (as does ``SESSION_ENABLE`` on an enabled session), and
 ``SESSION_DISABLE`` disables it. Session commands raise no gap events. A record of a disabled session is
 dropped and counted (``WIN_DISABLED``). A session command clears the session's
-bitmap, marks and parked copies. Fills that were already issued, and replays
+bitmap, marks and parked copies. It also forgets a record beyond the window in
+an open frame of the session, which releases the inhibit held for that record,
+and the frame's good verdict no longer makes the session stale. Records of that
+frame that arrive after the command are classified against the new commit
+point. Fills that were already issued, and replays
 already decided, keep their verdict handling in the positions (commit or roll
 back), but the window no longer tracks them.
 
@@ -453,6 +457,19 @@ A record that fills one of those holes is therefore accepted when it reaches
 the merge ahead of the declaration, and dropped as a duplicate when it
 follows it. The declaration covers only the numbers that are still unseen
 when it enters the merge.
+
+A declaration waits for a merge cycle with neither a token nor a session
+command. When several sessions have a declaration due, the lowest session goes
+first and each of the others takes a later free cycle. A declaration never
+enters the merge in the cycle right after another declaration, or right after
+a verdict of its own session. A session command on a session whose declaration
+is still waiting withdraws it, and no ``LOST`` event is raised.
+
+A ``GAP_TIMER`` write applies to timers that start or restart after it, and a
+running timer completes the count it started with. Writing zero stops every
+running timer without a declaration. When a non-zero value is written again,
+the timer of every session with an unseen number below H starts at once, with
+the current H as its mark.
 
 Option table
 ------------
