@@ -492,6 +492,10 @@ counts ``ECC_OPT_UNCORR`` and stays in the table until the host rewrites the
 entry. The host must rewrite the entry and adjust the position before it clears
 the bit.
 
+An uncorrectable index word gives reason 6 whatever the units word holds. An
+invalid entry gives reason 4 even when its units word is uncorrectable, and
+then nothing is frozen.
+
 Host writes (``OPT_WRITE``) are atomic. A host write and a lookup of the same
 entry meet at the table port, where the lookup wins the cycle. The order between
 a host write and a record that meet there is free, but the record always uses
@@ -501,6 +505,16 @@ The scrubber reads one entry every ``SCRUB_INTERVAL`` cycles (zero turns it
 off) in cycles in which the port is idle, walking the table in address order.
 It corrects single-bit errors as above. It counts double-bit errors but leaves
 them to the lookup that meets them.
+
+The table holds one corrected word at a time for its write-back. The scrubber
+does not read while that word waits, so the write-back always goes first. A
+single-bit error that a lookup meets while the word waits is corrected for that
+lookup but not written back, and the next read of the entry meets it again.
+
+A ``SCRUB_INTERVAL`` write takes effect at once. The scrubber counts the cycles
+since its last read, up to the interval, and reads when the count reaches the
+interval in force, so a smaller value can make the next read due at once. The
+walk goes on from the entry where it stopped.
 
 Positions
 ---------
@@ -589,6 +603,14 @@ in a few tens of cycles. A frame has at most 8 pending fills, and the entries
 of a failed frame are released within 64 cycles after its verdict, before the
 line's next frame can fill its own 8 entries, so the pool never overflows.
 
+Undo ops are issued lowest undo-log entry first, and line A's entries come
+before line B's. A failure on line A therefore goes ahead of the undo ops that
+line B still owes, and the order of undo ops between the lines is free. Fills,
+commits, aborts and starts can fall between two undo ops. An entry stays in
+the dependency set of new messages until its undo op's decision has reached
+the order queue, so a message of the same underlying that starts between two
+of its undo ops is aborted.
+
 Op order
 ~~~~~~~~
 
@@ -656,8 +678,14 @@ nearest, or band < lot under round away from zero. A rejected write changes
 nothing.
 
 A single-bit error in a lot entry is corrected, counted (``ECC_LOT_CORR``) and
-written back. A double-bit error freezes the underlying, rewrites the entry as
-zero, raises ``FROZEN`` reason 2 and counts ``ECC_LOT_UNCORR``.
+written back in a cycle in which the table is idle. Up to 4 entries can wait
+for their write-back, and reads in the meantime take the corrected word. A
+correction that finds all 4 places taken is not written back, and the next
+read meets the error again. A ``LOT_WRITE`` of the same entry always wins over
+its write-back: a write-back still waiting is dropped, and a correction whose
+read came before the write is not kept. A double-bit error freezes the
+underlying, rewrites the entry as zero, raises ``FROZEN`` reason 2 and counts
+``ECC_LOT_UNCORR``. A ``LOT_WRITE`` wins over that zero word in the same way.
 
 Decision
 ~~~~~~~~
