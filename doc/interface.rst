@@ -753,6 +753,16 @@ discarded. A message whose last beat is already presented on the egress
 (``tvalid`` with ``tlast`` and ``tuser`` low) cannot be aborted, because the
 beat must stay stable until it is accepted, and it commits.
 
+A started order whose first beat has not been presented when the kill
+arrives, as when it started in the cycle before the kill, sends a lone abort
+beat in place of its message. No other order starts until the next ``ARM``.
+
+In the default build, the decisions of ops issued before the kill that reach
+the order queue after it are taken like any other decision. The order that
+such a decision queues waits for the next ``ARM``, and every later decision for
+its underlying replaces it. A decision that reaches the queue in the cycle of
+the kill is discarded.
+
 ``ARM`` is queued like other commands. When executed it arms the engine and
 then evaluates every underlying, 0 to 1,023, as host ops. It completes when
 the last evaluation has been issued, and it is rejected when ``TPL_LENGTH`` is
@@ -814,6 +824,10 @@ When the last beat is accepted, the message commits: a commit op is issued, a
 ``MSG_COMMIT`` event is raised and ``PIPE_COMMITTED`` is counted. When an abort
 beat is accepted, an abort op is issued, ``MSG_ABORT`` is raised and
 ``PIPE_ABORTED`` is counted.
+
+The reason given with ``MSG_ABORT`` is the first cause met. A dependency
+failure and a kill met in the same cycle give reason 1, and a kill that comes
+once the abort beat is presented leaves the reason as it is.
 
 Latency
 ~~~~~~~
