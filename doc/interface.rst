@@ -1015,6 +1015,16 @@ write outside 9 to 128 returns SLVERR. The receive and session registers take
 effect at the next frame start, and the host should change a slot only while
 its session is disabled.
 
+A read returns the whole register as it stood before any update made in the
+cycle in which the read is served, and never mixes bits of two values. This
+holds for the counters, ``STATUS``, ``SESSION_STATE``, ``EVQ_COUNT`` and the
+command registers alike. ``CMD_DONE``, ``CMD_RESULT`` and the result registers
+are written in one cycle, so results read after ``CMD_DONE`` has shown a
+command's completion belong to that command or to a later one.
+
+A ``STATUS_CLEAR`` write in the cycle in which a new event queue overflow or
+index loss sets the same bit leaves that bit set.
+
 Counters
 ~~~~~~~~
 
@@ -1062,7 +1072,11 @@ result as zero). The executing command holds its queue slot until it
 completes, so ``CMD_PENDING`` counts it. An unknown op code completes as
 rejected. A ``KILL`` completes at once with result 0, also when the queue is
 full. An ``ARM`` stopped by a kill completes as rejected, and queued arms that
-a kill drops are not counted. A lot write with several faults reports the
+a kill drops are not counted. A kill does not stop an executing command other
+than ``ARM``, and other queued commands stay queued. The executing command
+completes as usual and its op is applied. When it completes in the cycle of
+the kill, ``CMD_DONE`` advances by two and ``CMD_RESULT`` holds that command's
+result. A lot write with several faults reports the
 first in the order lot, reciprocal, mode, band.
 
 .. list-table::
@@ -1215,6 +1229,14 @@ clears that bit. Events are queued in arrival order, and events from different
 units in one cycle in a fixed order (window, positions, lot table, egress, order queue). The
 data path never waits for the host. A pop in the same cycle as an arriving
 event takes effect after that event's admission check.
+
+``RECORD_REJECTED`` and ``OPT_INDEX_LOST`` are position events, raised in the
+cycle in which the record's fill op would be issued. ``FROZEN`` is a lot table
+event, raised four cycles after the op that freezes the underlying. An
+``OPT_INDEX_LOST`` is queued ahead of its ``RECORD_REJECTED``, and events of
+other units can fall between the two. A ``RECORD_REJECTED`` with reason 5 is
+queued ahead of its ``FROZEN``, unless it waits behind five or more earlier
+position events, which only a burst of index losses can cause.
 
 The two oldest queued events are held in flops, and an event is written to the
 event queue RAM only while two or more older events are queued. Each event
