@@ -317,7 +317,11 @@ The host enables a session with its first expected number, which becomes E
 state (as does ``SESSION_ENABLE`` on an enabled session), and
 ``SESSION_DISABLE`` disables it. Session commands raise no gap events. A record of a disabled session is
 dropped and counted (``WIN_DISABLED``). A session command clears the session's
-bitmap, marks and parked copies. Fills that were already issued, and replays
+bitmap, marks and parked copies. It also forgets a record beyond the window in
+an open frame of the session, which releases the inhibit held for that record,
+and the frame's good verdict no longer makes the session stale. Records of that
+frame that arrive after the command are classified against the new commit
+point. Fills that were already issued, and replays
 already decided, keep their verdict handling in the positions (commit or roll
 back), but the window no longer tracks them.
 
@@ -454,6 +458,19 @@ the merge ahead of the declaration, and dropped as a duplicate when it
 follows it. The declaration covers only the numbers that are still unseen
 when it enters the merge.
 
+A declaration waits for a merge cycle with neither a token nor a session
+command. When several sessions have a declaration due, the lowest session goes
+first and each of the others takes a later free cycle. A declaration never
+enters the merge in the cycle right after another declaration, or right after
+a verdict of its own session. A session command on a session whose declaration
+is still waiting withdraws it, and no ``LOST`` event is raised.
+
+A ``GAP_TIMER`` write applies to timers that start or restart after it, and a
+running timer completes the count it started with. Writing zero stops every
+running timer without a declaration. When a non-zero value is written again,
+the timer of every session with an unseen number below H starts at once, with
+the current H as its mark.
+
 Option table
 ------------
 
@@ -475,6 +492,10 @@ counts ``ECC_OPT_UNCORR`` and stays in the table until the host rewrites the
 entry. The host must rewrite the entry and adjust the position before it clears
 the bit.
 
+An uncorrectable index word gives reason 6 whatever the units word holds. An
+invalid entry gives reason 4 even when its units word is uncorrectable, and
+then nothing is frozen.
+
 Host writes (``OPT_WRITE``) are atomic. A host write and a lookup of the same
 entry meet at the table port, where the lookup wins the cycle. The order between
 a host write and a record that meet there is free, but the record always uses
@@ -484,6 +505,16 @@ The scrubber reads one entry every ``SCRUB_INTERVAL`` cycles (zero turns it
 off) in cycles in which the port is idle, walking the table in address order.
 It corrects single-bit errors as above. It counts double-bit errors but leaves
 them to the lookup that meets them.
+
+The table holds one corrected word at a time for its write-back. The scrubber
+does not read while that word waits, so the write-back always goes first. A
+single-bit error that a lookup meets while the word waits is corrected for that
+lookup but not written back, and the next read of the entry meets it again.
+
+A ``SCRUB_INTERVAL`` write takes effect at once. The scrubber counts the cycles
+since its last read, up to the interval, and reads when the count reaches the
+interval in force, so a smaller value can make the next read due at once. The
+walk goes on from the entry where it stopped.
 
 Positions
 ---------
@@ -572,6 +603,14 @@ in a few tens of cycles. A frame has at most 8 pending fills, and the entries
 of a failed frame are released within 64 cycles after its verdict, before the
 line's next frame can fill its own 8 entries, so the pool never overflows.
 
+Undo ops are issued lowest undo-log entry first, and line A's entries come
+before line B's. A failure on line A therefore goes ahead of the undo ops that
+line B still owes, and the order of undo ops between the lines is free. Fills,
+commits, aborts and starts can fall between two undo ops. An entry stays in
+the dependency set of new messages until its undo op's decision has reached
+the order queue, so a message of the same underlying that starts between two
+of its undo ops is aborted.
+
 Op order
 ~~~~~~~~
 
@@ -639,8 +678,14 @@ nearest, or band < lot under round away from zero. A rejected write changes
 nothing.
 
 A single-bit error in a lot entry is corrected, counted (``ECC_LOT_CORR``) and
-written back. A double-bit error freezes the underlying, rewrites the entry as
-zero, raises ``FROZEN`` reason 2 and counts ``ECC_LOT_UNCORR``.
+written back in a cycle in which the table is idle. Up to 4 entries can wait
+for their write-back, and reads in the meantime take the corrected word. A
+correction that finds all 4 places taken is not written back, and the next
+read meets the error again. A ``LOT_WRITE`` of the same entry always wins over
+its write-back: a write-back still waiting is dropped, and a correction whose
+read came before the write is not kept. A double-bit error freezes the
+underlying, rewrites the entry as zero, raises ``FROZEN`` reason 2 and counts
+``ECC_LOT_UNCORR``. A ``LOT_WRITE`` wins over that zero word in the same way.
 
 Decision
 ~~~~~~~~
@@ -708,6 +753,16 @@ discarded. A message whose last beat is already presented on the egress
 (``tvalid`` with ``tlast`` and ``tuser`` low) cannot be aborted, because the
 beat must stay stable until it is accepted, and it commits.
 
+A started order whose first beat has not been presented when the kill
+arrives, as when it started in the cycle before the kill, sends a lone abort
+beat in place of its message. No other order starts until the next ``ARM``.
+
+In the default build, the decisions of ops issued before the kill that reach
+the order queue after it are taken like any other decision. The order that
+such a decision queues waits for the next ``ARM``, and every later decision for
+its underlying replaces it. A decision that reaches the queue in the cycle of
+the kill is discarded.
+
 ``ARM`` is queued like other commands. When executed it arms the engine and
 then evaluates every underlying, 0 to 1,023, as host ops. It completes when
 the last evaluation has been issued, and it is rejected when ``TPL_LENGTH`` is
@@ -769,6 +824,10 @@ When the last beat is accepted, the message commits: a commit op is issued, a
 ``MSG_COMMIT`` event is raised and ``PIPE_COMMITTED`` is counted. When an abort
 beat is accepted, an abort op is issued, ``MSG_ABORT`` is raised and
 ``PIPE_ABORTED`` is counted.
+
+The reason given with ``MSG_ABORT`` is the first cause met. A dependency
+failure and a kill met in the same cycle give reason 1, and a kill that comes
+once the abort beat is presented leaves the reason as it is.
 
 Latency
 ~~~~~~~
@@ -956,6 +1015,16 @@ write outside 9 to 128 returns SLVERR. The receive and session registers take
 effect at the next frame start, and the host should change a slot only while
 its session is disabled.
 
+A read returns the whole register as it stood before any update made in the
+cycle in which the read is served, and never mixes bits of two values. This
+holds for the counters, ``STATUS``, ``SESSION_STATE``, ``EVQ_COUNT`` and the
+command registers alike. ``CMD_DONE``, ``CMD_RESULT`` and the result registers
+are written in one cycle, so results read after ``CMD_DONE`` has shown a
+command's completion belong to that command or to a later one.
+
+A ``STATUS_CLEAR`` write in the cycle in which a new event queue overflow or
+index loss sets the same bit leaves that bit set.
+
 Counters
 ~~~~~~~~
 
@@ -1003,7 +1072,11 @@ result as zero). The executing command holds its queue slot until it
 completes, so ``CMD_PENDING`` counts it. An unknown op code completes as
 rejected. A ``KILL`` completes at once with result 0, also when the queue is
 full. An ``ARM`` stopped by a kill completes as rejected, and queued arms that
-a kill drops are not counted. A lot write with several faults reports the
+a kill drops are not counted. A kill does not stop an executing command other
+than ``ARM``, and other queued commands stay queued. The executing command
+completes as usual and its op is applied. When it completes in the cycle of
+the kill, ``CMD_DONE`` advances by two and ``CMD_RESULT`` holds that command's
+result. A lot write with several faults reports the
 first in the order lot, reciprocal, mode, band.
 
 .. list-table::
@@ -1156,6 +1229,14 @@ clears that bit. Events are queued in arrival order, and events from different
 units in one cycle in a fixed order (window, positions, lot table, egress, order queue). The
 data path never waits for the host. A pop in the same cycle as an arriving
 event takes effect after that event's admission check.
+
+``RECORD_REJECTED`` and ``OPT_INDEX_LOST`` are position events, raised in the
+cycle in which the record's fill op would be issued. ``FROZEN`` is a lot table
+event, raised four cycles after the op that freezes the underlying. An
+``OPT_INDEX_LOST`` is queued ahead of its ``RECORD_REJECTED``, and events of
+other units can fall between the two. A ``RECORD_REJECTED`` with reason 5 is
+queued ahead of its ``FROZEN``, unless it waits behind five or more earlier
+position events, which only a burst of index losses can cause.
 
 The two oldest queued events are held in flops, and an event is written to the
 event queue RAM only while two or more older events are queued. Each event
