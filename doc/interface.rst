@@ -496,6 +496,13 @@ An uncorrectable index word gives reason 6 whatever the units word holds. An
 invalid entry gives reason 4 even when its units word is uncorrectable, and
 then nothing is frozen.
 
+``ECC_OPT_CORR`` and ``ECC_OPT_UNCORR`` count reads, not records. Every read
+of the table that meets an error adds one: the lookup made for every record
+that the window takes from a line, also one that is then parked or dropped as
+a duplicate, the lookup of a replay, a host read and a scrubber read. A word
+with a single-bit error in one code word and a double-bit error in the other
+adds one to each counter.
+
 Host writes (``OPT_WRITE``) are atomic. A host write and a lookup of the same
 entry meet at the table port, where the lookup wins the cycle. The order between
 a host write and a record that meet there is free, but the record always uses
@@ -753,9 +760,10 @@ discarded. A message whose last beat is already presented on the egress
 (``tvalid`` with ``tlast`` and ``tuser`` low) cannot be aborted, because the
 beat must stay stable until it is accepted, and it commits.
 
-A started order whose first beat has not been presented when the kill
-arrives, as when it started in the cycle before the kill, sends a lone abort
-beat in place of its message. No other order starts until the next ``ARM``.
+A started order whose first beat has not been presented in the cycle in
+which the kill acts, as when it started in the cycle before, sends a lone abort
+beat in place of its message. A message whose first beat is presented in that
+cycle is aborted with its next beat. No other order starts until the next ``ARM``.
 
 In the default build, the decisions of ops issued before the kill that reach
 the order queue after it are taken like any other decision. The order that
@@ -847,6 +855,12 @@ arrive in either order or together. ``wstrb`` is ignored. An access to an
 unmapped address, a write to a read-only register, or a write refused by the
 rules below returns SLVERR (and reads return zero). A read and a write may be
 served in the same cycle, and the order between them is free.
+
+A write is applied in the first cycle in which both its address and its data
+have been accepted and no earlier write response is waiting, which is at the
+earliest the cycle after the later of the two handshakes. ``BVALID`` rises in
+the cycle after the write is applied. A doorbell, ``KILL`` included, acts in
+the cycle in which its write is applied.
 
 Registers
 ~~~~~~~~~
