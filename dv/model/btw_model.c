@@ -26,6 +26,10 @@
 #define DEP_VERDICT_AFTER 4
 /* a failed fill can cause an abort until its undo op's decision, well inside this many cycles */
 #define DEP_FAILED_WINDOW 200
+/* a failed verdict reaches the egress within this many cycles of its merge, and a kill takes
+   effect up to KILL_LEAD cycles before its write response */
+#define DEP_MET_LATE 8
+#define KILL_LEAD 3
 /* an order starts at the earliest this many cycles after the fill that it hedges reached the
    window; the previous message of its underlying was in flight for at most RECENT_FLIGHT */
 #define DECISION_LEAD 8
@@ -174,6 +178,8 @@ static struct {
   int opt_index_lost;
   int msg_in_flight;
   int killed_in_flight;
+  long long msg_first;
+  long long kill_cycle;
 
   /* tables */
   option_t opt[NUM_OPTIONS];
@@ -482,10 +488,11 @@ static int lowest_unseen(int slot, uint64_t limit_exclusive, uint64_t *first) {
   return 0;
 }
 
+/* a timer never runs while the period is zero */
 static void timer_start(session_t *s) {
-  s->timer_on = 1;
+  s->timer_on = m.gap_timer != 0;
   s->timer_mark = s->mark;
-  s->timer_end = m.gap_timer ? m.now + (long long)m.gap_timer : -1;
+  s->timer_end = m.now + (long long)m.gap_timer;
 }
 
 static void update_session(int slot, int reopened) {
@@ -541,7 +548,7 @@ static void timer_expire(int slot) {
 void btw_model_tick(long long cycle) {
   for (int slot = 0; slot < NUM_SESSIONS; slot++) {
     session_t *s = &m.ses[slot];
-    while (s->state != SES_DISABLED && s->timer_on && s->timer_end >= 0 && s->timer_end <= cycle) {
+    while (s->state != SES_DISABLED && s->timer_on && s->timer_end <= cycle) {
       long long saved = m.now;
       m.now = s->timer_end;
       timer_expire(slot);
@@ -581,7 +588,7 @@ static int issue_fill(int line, int slot, uint64_t seq, const record_t *rec, ope
       reason = BTW_REJ_OPT_UND_ECC;
     } else if (units_fault == FAULT_DOUBLE) {
       m.counter[BTW_CNT_ECC_OPT_UNCORR]++;
-      reason = BTW_REJ_OPT_DATA_ECC;
+      reason = m.opt[rec->opt_raw].valid ? BTW_REJ_OPT_DATA_ECC : BTW_REJ_OPT_INVALID;
     } else if (*fault) {
       m.counter[BTW_CNT_ECC_OPT_CORR]++;
       *fault = 0;
@@ -949,6 +956,7 @@ void btw_model_msg_start(void) {
   memcpy(m.snap_lot, m.lot, sizeof m.lot);
   m.msg_in_flight = 1;
   m.killed_in_flight = 0;
+  m.msg_first = m.now;
 }
 
 int btw_model_msg_decide(int und, int *sell, int *lots, long long *qty) {
@@ -974,6 +982,28 @@ void btw_model_msg_commit(int und, long long units) {
   m.msg_in_flight = 0;
 }
 
+/* the first cause met gives the abort reason, and a tie goes to the failed dependency; where
+   the model cannot order a failed verdict against the kill, the reason is left unchecked */
+static uint32_t abort_reason(int und, int *known) {
+  *known = 1;
+  if (!m.killed_in_flight) return BTW_ABT_DEP;
+  long long first = m.msg_first;
+  long long kill = m.kill_cycle;
+  int unsure = 0;
+  for (int i = 0; i < DEP_RING; i++) {
+    const dep_t *d = &m.dep[i];
+    if (d->merge <= 0 || d->und != und || d->good || d->verdict < 0) continue;
+    if (d->merge > first + 2 || d->verdict < first - DEP_FAILED_WINDOW) continue;
+    long long met_early = d->verdict > first - 1 ? d->verdict : first - 1;
+    long long met_late = d->verdict + DEP_MET_LATE > first + 1 ? d->verdict + DEP_MET_LATE : first + 1;
+    int in_set = d->merge <= first - DEP_SURE_BEFORE;
+    if (in_set && met_late < kill - KILL_LEAD) return BTW_ABT_DEP;
+    if (met_early <= kill) unsure = 1;
+  }
+  *known = !unsure;
+  return BTW_ABT_KILL;
+}
+
 /* an order aborted before its first beat leaves only its id to compare */
 void btw_model_msg_abort(int und, long long units, int units_known) {
   if (und < 0) {
@@ -989,9 +1019,13 @@ void btw_model_msg_abort(int und, long long units, int units_known) {
   m.last_end[und] = m.now;
   m.last_units[und] = 0;
   record_state(und);
-  uint32_t reason = m.killed_in_flight ? BTW_ABT_KILL : BTW_ABT_DEP;
-  raise_event(evt_w0(BTW_EVT_MSG_ABORT, (reason << 20) | (uint32_t)und), m.clordid, (uint32_t)units,
-              m.lot[und].instrument, units_known ? 0xFFFFFFFFu : 0);
+  int reason_known;
+  uint32_t reason = abort_reason(und, &reason_known);
+  const uint32_t w[4] = {evt_w0(BTW_EVT_MSG_ABORT, (reason << 20) | (uint32_t)und), m.clordid, (uint32_t)units,
+                         m.lot[und].instrument};
+  const uint32_t mask[4] = {reason_known ? 0xFFFFFFFFu : 0xFF0FFFFFu, 0xFFFFFFFFu, units_known ? 0xFFFFFFFFu : 0,
+                            0xFFFFFFFFu};
+  raise_event_masked(w, mask);
   m.counter[BTW_CNT_PIPE_ABORTED]++;
   m.msg_in_flight = 0;
 }
@@ -1199,7 +1233,10 @@ static void execute(uint32_t op) {
       break;
     case BTW_OP_KILL:
       m.armed = 0;
-      if (m.msg_in_flight) m.killed_in_flight = 1;
+      if (m.msg_in_flight && !m.killed_in_flight) {
+        m.killed_in_flight = 1;
+        m.kill_cycle = m.now;
+      }
       break;
     default:
       result = BTW_CMD_RESULT_REJECTED;
@@ -1209,6 +1246,22 @@ static void execute(uint32_t op) {
   m.cmd_done++;
   m.cmd_result = result;
   memcpy(m.result, out, sizeof out);
+}
+
+/* running timers keep their end, zero stops them all, and a non-zero period starts every
+   stopped timer of a session with a hole below its mark */
+static void gap_timer_write(uint32_t period) {
+  m.gap_timer = period;
+  for (int slot = 0; slot < NUM_SESSIONS; slot++) {
+    session_t *s = &m.ses[slot];
+    uint64_t first = 0;
+    if (!period) {
+      s->timer_on = 0;
+      continue;
+    }
+    if (s->timer_on || s->state == SES_DISABLED || s->state == SES_STALE) continue;
+    if (s->has_mark && lowest_unseen(slot, s->mark, &first)) timer_start(s);
+  }
 }
 
 /* register map */
@@ -1253,7 +1306,7 @@ int btw_model_reg_write(int addr_in, int data_in) {
       if (data & BTW_STATUS_OPT_INDEX_LOST) m.opt_index_lost = 0;
       return okay;
     case BTW_GAP_TIMER:
-      m.gap_timer = data;
+      gap_timer_write(data);
       return okay;
     case BTW_SCRUB_INTERVAL:
       m.scrub_interval = data & 0xFFFF;

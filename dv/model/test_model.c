@@ -579,6 +579,112 @@ static void test_dependencies(void) {
   CHECK_EQ("second hedge of the same fill", btw_model_msg_recent(3, now + 20, 1, 10), 0);
 }
 
+/* outcomes where two requests meet */
+static void test_meets(void) {
+  rec_t rec = {7, 0, 10};
+  uint32_t kill[1] = {0};
+  uint32_t abort_low = (uint32_t)BTW_EVT_MSG_ABORT << 24 | 3u;
+
+  /* an invalid entry with an uncorrectable units word rejects with reason 4 and freezes nothing */
+  setup_feed();
+  lot_write(3, 10, BTW_ROUND_ZERO, 10, 100, 100000);
+  uint32_t invalid[3] = {7, 3u, 0x00018000u};
+  cmd(BTW_OP_OPT_WRITE, invalid, 3);
+  btw_model_fault(BTW_MEM_OPT, 7, BTW_OPT_PART_UNITS, 2);
+  send(0, 100, &rec, 1, 0);
+  CHECK_EQ("invalid entry counts its units error", counter(BTW_CNT_ECC_OPT_UNCORR), 1);
+  CHECK_EQ("invalid entry with a units error gives reason 4", event_of(BTW_EVT_RECORD_REJECTED, 4u << 20 | 7u, 100, 10),
+           1);
+  CHECK_EQ("invalid entry freezes nothing", btw_model_pos_field(3, BTW_POS_F_FROZEN), 0);
+  CHECK_EQ("no other event", btw_model_evt_pending(), 0);
+  btw_model_fault(BTW_MEM_OPT, 7, BTW_OPT_PART_INDEX, 2);
+  send(0, 101, &rec, 1, 0);
+  CHECK_EQ("index error gives reason 6 on an invalid entry", event_of(BTW_EVT_RECORD_REJECTED, 6u << 20 | 7u, 101, 10),
+           1);
+  btw_model_evt_clear();
+
+  /* a timer started while the period is zero waits for a non-zero write */
+  setup_feed();
+  now = 1000;
+  send(0, 101, &rec, 1, 0);
+  CHECK_EQ("hole below the mark", btw_model_session_state(0), 2);
+  btw_model_tick(now += 5000);
+  CHECK_EQ("period zero never expires", btw_model_session_state(0), 2);
+  btw_model_reg_write(BTW_GAP_TIMER, 300);
+  long long written = now;
+  btw_model_tick(written + 299);
+  CHECK_EQ("timer started by the write", btw_model_session_state(0), 2);
+  btw_model_tick(written + 300);
+  CHECK_EQ("timer expires one period after the write", counter(BTW_CNT_WIN_LOST), 1);
+  CHECK_EQ("hole declared lost", event_of(BTW_EVT_LOST, 0, 100, 1), 1);
+
+  /* a running timer keeps its count, and zero stops it without a declaration */
+  now += 400;
+  send(0, 103, &rec, 1, 0);
+  long long opened = now;
+  btw_model_reg_write(BTW_GAP_TIMER, 5000);
+  btw_model_tick(opened + 299);
+  CHECK_EQ("running timer not yet expired", counter(BTW_CNT_WIN_LOST), 1);
+  btw_model_tick(opened + 300);
+  CHECK_EQ("running timer keeps its period", counter(BTW_CNT_WIN_LOST), 2);
+  now = opened + 400;
+  send(0, 105, &rec, 1, 0);
+  btw_model_tick(now += 100);
+  btw_model_reg_write(BTW_GAP_TIMER, 0);
+  btw_model_tick(now += 20000);
+  CHECK_EQ("zero stops the timer", counter(BTW_CNT_WIN_LOST), 2);
+  CHECK_EQ("hole stays open", btw_model_session_state(0), 2);
+  btw_model_reg_write(BTW_GAP_TIMER, 50);
+  written = now;
+  btw_model_tick(written + 50);
+  CHECK_EQ("restarted timer declares", counter(BTW_CNT_WIN_LOST), 3);
+  btw_model_evt_clear();
+
+  /* a kill alone gives reason 2 */
+  setup_feed();
+  lot_write(3, 10, BTW_ROUND_ZERO, 10, 100, 100000);
+  now = 1000;
+  send(0, 100, &rec, 1, 0);
+  btw_model_tick(now += 20);
+  btw_model_msg_start();
+  btw_model_tick(now += 20);
+  cmd(BTW_OP_KILL, kill, 0);
+  btw_model_tick(now += 5);
+  btw_model_msg_abort(3, 10, 1);
+  CHECK_EQ("kill alone gives reason 2", btw_model_evt_match((int)(abort_low | 2u << 20), 0, 10, 0x1003), 1);
+
+  /* a failed dependency met before the kill keeps reason 1 */
+  setup_feed();
+  lot_write(3, 10, BTW_ROUND_ZERO, 10, 100, 100000);
+  now = 1000;
+  uint8_t f[400];
+  int len = build(f, 0x0A000101u, 30001, 0x5E550001u, 100, &rec, 1);
+  int handle = load(0, f, len, 1);
+  btw_model_merge(handle, 0, now);
+  btw_model_tick(now += 20);
+  btw_model_msg_start();
+  btw_model_merge(handle, 1, now += 10);
+  btw_model_tick(now += 30);
+  cmd(BTW_OP_KILL, kill, 0);
+  btw_model_msg_abort(3, 10, 1);
+  CHECK_EQ("failure ahead of the kill gives reason 1", btw_model_evt_match((int)(abort_low | 1u << 20), 0, 10, 0x1003),
+           1);
+
+  /* a failed verdict next to the kill leaves the reason open */
+  setup_feed();
+  lot_write(3, 10, BTW_ROUND_ZERO, 10, 100, 100000);
+  now = 1000;
+  handle = load(0, f, len, 1);
+  btw_model_merge(handle, 0, now);
+  btw_model_tick(now += 20);
+  btw_model_msg_start();
+  btw_model_merge(handle, 1, now += 10);
+  cmd(BTW_OP_KILL, kill, 0);
+  btw_model_msg_abort(3, 10, 1);
+  CHECK_EQ("same-cycle meeting accepts reason 1", btw_model_evt_match((int)(abort_low | 1u << 20), 0, 10, 0x1003), 1);
+  btw_model_evt_clear();
+}
+
 int main(void) {
   test_rounding();
   test_parse();
@@ -586,6 +692,7 @@ int main(void) {
   test_positions();
   test_faults();
   test_dependencies();
+  test_meets();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
