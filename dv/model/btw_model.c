@@ -27,7 +27,7 @@
 /* a failed fill can cause an abort until its undo op's decision, well inside this many cycles */
 #define DEP_FAILED_WINDOW 200
 /* a failed verdict reaches the egress within this many cycles of its merge, and a kill takes
-   effect up to KILL_LEAD cycles before its write response */
+   effect up to KILL_LEAD cycles before the model is told of it */
 #define DEP_MET_LATE 8
 #define KILL_LEAD 3
 /* an order starts at the earliest this many cycles after the fill that it hedges reached the
