@@ -227,5 +227,6 @@ package btw_tb_pkg;
   `include "btw_tb_load_tests.svh"
   `include "btw_tb_mem_tests.svh"
   `include "btw_tb_cover_tests.svh"
+  `include "btw_tb_meet_tests.svh"
 
 endpackage

@@ -62,7 +62,7 @@ module tb #(
   );
 
   btw_tb_env env;
-  btw_tb_cover_tests tests;
+  btw_tb_meet_tests tests;
 
   // no transfer while in reset and in the first cycle after it
   logic rst_q = 1'b0;
