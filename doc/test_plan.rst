@@ -45,7 +45,7 @@ end and compares them with the reference model.
    * - Option table with separately protected words, scrubber, host writes
        racing a lookup
      - ``unit-pos_mac``
-     - ``opt_race``, ``bitflip``
+     - ``opt_race``, ``bitflip``, ``index_burst``
    * - Position multiply, forwarding, overflow freezes, undo log and rollback
      - ``unit-pos_mac``
      - ``rollback``, ``freeze``, ``late_fail``
@@ -65,10 +65,11 @@ end and compares them with the reference model.
    * - Host registers, command queue, counters, event queue with its
        critical reserve
      - ``unit-ctrl``
-     - ``id``, ``evq``, ``freeze``
+     - ``id``, ``evq``, ``freeze``, ``index_burst``
    * - Reset in mid-traffic, of one cycle or longer, kill and arm
      - ``unit-ctrl``
-     - ``reset``, ``reset_cut``, ``reset_one``, ``kill``, ``kill_last``
+     - ``reset``, ``reset_cut``, ``reset_one``, ``kill``, ``kill_last``,
+       ``kill_late``, ``fill_disarmed``
 
 Cover points
 ------------
@@ -343,3 +344,29 @@ Top-level tests
        9-cycle distance of the tightest rounds and the model's parked and
        replayed counts, and compares positions, messages, counters and
        events with the reference model (default build).
+   * - ``kill_late``
+     - A one-record fill on line A and a ``KILL`` whose doorbell is accepted
+       from 3 cycles before to 20 cycles after the fill's quantity beat at the
+       port. Each round is followed by a ``POS_WRITE`` of the underlying to
+       zero and an ``ARM``, and no egress beat may follow the ``ARM``. The
+       kill is timed from the port only, and a round is repeated until every
+       offset in the range was reached. Messages, ``MSG_ABORT`` reasons,
+       positions, counters and events are compared with the reference model
+       after each round (both builds).
+   * - ``fill_disarmed``
+     - Four rounds of a ``KILL`` with nothing in flight, a fill on line A
+       while disarmed (both sides, 1 to 60 lots), a ``POS_WRITE`` of the
+       underlying to zero and an ``ARM``. No egress beat may follow the fill
+       or the ``ARM``, and a fill after the last ``ARM`` must be hedged (both
+       builds).
+   * - ``index_burst``
+     - An option whose index word holds two flipped bits, and four rounds of
+       a failing 8-record frame of that option on line A with the same
+       numbers on line B 1 to 4 cycles behind. With line B 1 or 2 cycles
+       behind, all 8 copies are parked and their replays reach the positions
+       in consecutive cycles, each with an ``OPT_INDEX_LOST`` and a
+       ``RECORD_REJECTED``. Every event of the reference model must be
+       queued, and a queue holding fewer events than the model with
+       ``STATUS.evq_overflow`` clear is a failure. The host then rewrites the
+       entry and clears the status bits, and the next fill must be hedged
+       (default build).
