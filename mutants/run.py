@@ -83,13 +83,18 @@ def wrapper_folder(build):
 ACTIVE = set()
 
 
-def stop_all(signum, frame):
+def stop_all(code):
     for process in list(ACTIVE):
         try:
             os.killpg(process.pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
-    os._exit(128 + signum)
+    sys.stdout.flush()
+    os._exit(code)
+
+
+def on_signal(signum, frame):
+    stop_all(128 + signum)
 
 
 def run_test(tree, build, target, timeout, path):
@@ -133,8 +138,8 @@ def main():
     parser.add_argument("--update", action="store_true",
                         help="write each outcome into the status column")
     args = parser.parse_args()
-    signal.signal(signal.SIGTERM, stop_all)
-    signal.signal(signal.SIGINT, stop_all)
+    signal.signal(signal.SIGTERM, on_signal)
+    signal.signal(signal.SIGINT, on_signal)
 
     root = os.path.abspath(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     build = os.path.abspath(args.build)
@@ -150,39 +155,57 @@ def main():
     def baseline(target):
         tree = os.path.join(build, "baseline", target, "tree")
         copy_tree(root, files, tree)
-        return target, run_test(tree, os.path.join(build, "baseline", target, "build"), target,
-                                None, path)
+        return run_test(tree, os.path.join(build, "baseline", target, "build"), target, None, path)
 
-    limits = {}
-    targets = sorted({row["test"] for row in selected})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for target, (code, output, seconds) in pool.map(baseline, targets):
-            print(f"baseline {target}: {'passed' if code == 0 else 'FAILED'} in {seconds:.0f} s",
-                  flush=True)
-            if code != 0:
-                print(output[-3000:])
-                sys.exit(f"run.py: {target} fails without a mutant, so no mutant can be judged")
-            limits[target] = 3 * seconds + 120
-
-    def judge(row):
+    def judge(row, limit):
         folder = os.path.join(build, row["id"])
         tree = os.path.join(folder, "tree")
         copy_tree(root, files, tree)
         if not apply_mutant(tree, row):
-            return row, "gone", 0.0
-        code, output, seconds = run_test(tree, os.path.join(folder, "build"), row["test"],
-                                         limits[row["test"]], path)
+            return "gone", 0.0
+        code, output, seconds = run_test(tree, os.path.join(folder, "build"), row["test"], limit,
+                                         path)
         result = outcome(code, output)
         if result == "killed":
             shutil.rmtree(tree, ignore_errors=True)
-        return row, result, seconds
+        return result, seconds
 
+    # A test's rows start as soon as its own baseline passes, and the rows of
+    # the slowest tests go first, so that no long row is left for the end.
+    rows_of = {}
+    for row in selected:
+        rows_of.setdefault(row["test"], []).append(row)
+    targets = sorted(rows_of, key=lambda target: -len(rows_of[target]))
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, result, seconds in pool.map(judge, selected):
-            results[row["id"]] = result
-            print(f"{row['id']} {result:9s} {seconds:5.0f} s  {row['file']}:{row['line']}  "
-                  f"{row['old']}  ->  {row['new']}", flush=True)
+        waiting = {pool.submit(baseline, target): ("baseline", target) for target in targets}
+        ready = []
+        while waiting:
+            done, _ = concurrent.futures.wait(waiting,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item = waiting.pop(future)
+                if kind == "baseline":
+                    code, output, seconds = future.result()
+                    print(f"baseline {item}: {'passed' if code == 0 else 'FAILED'} in "
+                          f"{seconds:.0f} s", flush=True)
+                    if code != 0:
+                        print(output[-3000:])
+                        print(f"run.py: {item} fails without a mutant, so no mutant can be "
+                              "judged", file=sys.stderr, flush=True)
+                        stop_all(1)
+                    ready += [(seconds, row, 3 * seconds + 120) for row in rows_of[item]]
+                else:
+                    result, seconds = future.result()
+                    results[item["id"]] = result
+                    print(f"{item['id']} {result:9s} {seconds:5.0f} s  {item['file']}:"
+                          f"{item['line']}  {item['old']}  ->  {item['new']}", flush=True)
+            # the pool runs its queue in order, so only as many rows as there
+            # are free workers are handed to it, the slowest test's first
+            ready.sort(key=lambda entry: -entry[0])
+            while ready and len(waiting) < args.jobs:
+                _, row, limit = ready.pop(0)
+                waiting[pool.submit(judge, row, limit)] = ("row", row)
 
     with open(os.path.join(build, "results.csv"), "w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
