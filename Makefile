@@ -58,8 +58,10 @@ $(BUILDS:%=elab-%): elab-%:
 		|| { cat $(BUILD_DIR)/elab-$*/elab.log; exit 1; }
 	@echo "elab-$*: passed"
 
-# test: unit tests, then the top-level regression in both simulators
-test: $(UNIT_TESTS) tb-regress
+# test: the top-level regression in both simulators, and the unit tests; the
+# regression is named first because make -j starts prerequisites in order and
+# it takes longest
+test: tb-regress $(UNIT_TESTS)
 
 -include dv/unit/common/common.mk
 -include dv/unit/rx_parse/rx_parse.mk
