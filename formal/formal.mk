@@ -3,7 +3,8 @@ BUILD ?= build
 SBY ?= sby
 
 formal_build = $(abspath $(BUILD))/formal
-formal_proofs := btw_fifo btw_secded btw_pos_undo btw_tx_build btw_hedge_q btw_seq_win
+# longest first, so that make -j starts the window proof before the short ones
+formal_proofs := btw_seq_win btw_hedge_q btw_secded btw_pos_undo btw_tx_build btw_fifo
 
 .PHONY: formal $(formal_proofs:%=formal-%)
 
