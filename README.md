@@ -63,7 +63,7 @@ The specification of the ports, registers, commands and events is
 
 ## Running
 
-The test command is `make lint test elab`, which `.ci/run` calls before `make signoff` (coverage, formal proofs and mutants).
+The test command is `make lint test elab`. `.ci/run` runs it in the same make call as `make signoff` (coverage, formal proofs and mutants), as `make -j signoff test lint elab`, so that the longest jobs start first and the short ones fill the cores beside them.
 
 | Target | What it does |
 | --- | --- |
