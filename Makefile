@@ -19,6 +19,13 @@ BUILDS := default slim
 PARAMS_default := -GLineBEnable=1 -GCoalesce=1
 PARAMS_slim := -GLineBEnable=0 -GCoalesce=0
 
+# Unit models are built as unoptimized C++ in one file per class, the form the
+# mutant runner builds. That compiles several times faster than split or
+# optimized C++, the unit runs are short, and the mutants' baseline builds find
+# the same objects in the compiler cache. Units whose runs are long add -O1.
+UNIT_BUILD_FLAGS := --output-split 0 --output-split-cfuncs 4000 \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 UNIT_TESTS := unit-common unit-rx_parse unit-seq_win unit-pos_mac unit-lot_round unit-orders unit-ctrl
 
 .PHONY: all signoff lint test elab model synth pnr check-tools clean \

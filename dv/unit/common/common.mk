@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 common_build := $(BUILD_DIR)/common
 common_tests := btw_secded_tb btw_ram_sp_tb btw_ram_1r1w_tb btw_fifo_tb
 common_vflags := --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-	dv/unit/common/btw_common.vlt
+	$(UNIT_BUILD_FLAGS) dv/unit/common/btw_common.vlt
 common_run := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 .PHONY: unit-common unit-common-shape-errors unit-common-fifo-checker \

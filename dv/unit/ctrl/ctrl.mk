@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 ctrl_build := $(abspath $(if $(filter /%,$(BUILD)),$(BUILD),$(ctrl_root)/$(BUILD)))/unit-ctrl
 ctrl_files := dv/unit/ctrl/btw_ctrl_tb.f
 ctrl_vflags := --binary --timing --assert -Wall dv/unit/ctrl/btw_ctrl_tb.vlt \
-	--x-assign unique --x-initial unique
+	--x-assign unique --x-initial unique $(UNIT_BUILD_FLAGS)
 
 # every check reports before the run ends, so $error must not stop it
 ctrl_run := +verilator+seed+$(SEED) +verilator+rand+reset+2 +verilator+error+limit+100000

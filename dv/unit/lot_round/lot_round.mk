@@ -10,7 +10,7 @@ RANDOM_OPS ?= 40000
 
 lot_round_build := $(abspath $(if $(filter /%,$(BUILD)),$(BUILD),$(lot_round_root)/$(BUILD)))/unit-lot_round
 lot_round_vflags := --binary --timing --assert -Wall dv/unit/lot_round/lot_round.vlt \
-	--build-jobs 0 -CFLAGS -O1 \
+	--build-jobs 0 $(UNIT_BUILD_FLAGS) -CFLAGS -O1 \
 	--x-assign unique --x-initial unique
 lot_round_run := +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	+lot_stride=$(LOT_STRIDE) +random_ops=$(RANDOM_OPS)

@@ -8,7 +8,7 @@ ORDERS_SOURCES := $(shell grep -v '^-' $(ORDERS_FILES))
 ORDERS_SEED ?= 1
 
 # the package serves every unit, so parameters these two units do not use are expected
-ORDERS_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 0 \
+ORDERS_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -j 0 $(UNIT_BUILD_FLAGS) \
 	--top-module btw_orders_tb -f $(ORDERS_FILES)
 
 .PHONY: unit-orders

@@ -9,7 +9,7 @@ endif
 
 pos_mac_build = $(abspath $(BUILD))/unit-pos_mac
 pos_mac_vflags := --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique \
-	dv/unit/pos_mac/pos_mac.vlt
+	$(UNIT_BUILD_FLAGS) dv/unit/pos_mac/pos_mac.vlt
 pos_mac_args = +tb_seed=$(SEED)
 
 .PHONY: unit-pos_mac unit-pos_mac-sim

@@ -17,6 +17,6 @@ unit-rx_parse: $(RX_PARSE_OUT)/tb
 
 $(RX_PARSE_OUT)/tb: $(RX_PARSE_SOURCES) $(RX_PARSE_DIR)/rx_parse.f
 	mkdir -p $(RX_PARSE_OUT)
-	verilator --binary --timing --assert -Wall $(RX_PARSE_WAIVERS) \
+	verilator --binary --timing --assert -Wall $(RX_PARSE_WAIVERS) $(UNIT_BUILD_FLAGS) \
 	  -F $(RX_PARSE_DIR)/rx_parse.f --top-module btw_rx_parse_tb \
 	  -Mdir $(RX_PARSE_OUT) -o tb

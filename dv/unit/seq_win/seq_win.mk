@@ -14,7 +14,7 @@ SEQ_WIN_SRC := $(shell sed -n 's/^\([a-z].*\.svh\?\)$$/\1/p' dv/unit/seq_win/seq
 # waivers: package constants other units use, bench variables that are
 # passed as int and read in part, and the model class in its package file
 SEQ_WIN_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-	-Wno-DECLFILENAME -j 0 --output-split 4000 -CFLAGS -O1 \
+	-Wno-DECLFILENAME -j 0 $(UNIT_BUILD_FLAGS) \
 	--top-module tb -f dv/unit/seq_win/seq_win.f
 
 .PHONY: unit-seq_win unit-seq_win-seeds
