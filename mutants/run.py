@@ -97,8 +97,10 @@ def on_signal(signum, frame):
     stop_all(128 + signum)
 
 
-def run_test(tree, build, target, timeout, path):
+def run_test(tree, build, target, timeout, path, recache=False):
     environment = dict(os.environ, PATH=path + os.pathsep + os.environ["PATH"])
+    if recache:
+        environment["CCACHE_RECACHE"] = "1"
     os.makedirs(build, exist_ok=True)
     log = os.path.join(build, "test.log")
     start = time.monotonic()
@@ -151,11 +153,14 @@ def main():
     files = project_files(root)
     path = wrapper_folder(build)
 
-    # unmutated run of each test, which must pass and sets the time-out
+    # Unmutated run of each test, which must pass and sets the time-out. It
+    # compiles every object again rather than take the unit tests' objects
+    # from the compiler cache, so that the time-out allows for a whole build.
     def baseline(target):
         tree = os.path.join(build, "baseline", target, "tree")
         copy_tree(root, files, tree)
-        return run_test(tree, os.path.join(build, "baseline", target, "build"), target, None, path)
+        return run_test(tree, os.path.join(build, "baseline", target, "build"), target, None, path,
+                        recache=True)
 
     def judge(row, limit):
         folder = os.path.join(build, row["id"])
