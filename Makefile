@@ -21,8 +21,9 @@ PARAMS_slim := -GLineBEnable=0 -GCoalesce=0
 
 # Unit models are built as unoptimized C++ in one file per class, the form the
 # mutant runner builds. That compiles several times faster than split or
-# optimized C++, the unit runs are short, and the mutants' baseline builds find
-# the same objects in the compiler cache. Units whose runs are long add -O1.
+# optimized C++, the unit runs are short, and a mutant's build finds the
+# classes it does not change in the compiler cache. Units whose runs are long
+# add -O1.
 UNIT_BUILD_FLAGS := --output-split 0 --output-split-cfuncs 4000 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
