@@ -19,6 +19,14 @@ BUILDS := default slim
 PARAMS_default := -GLineBEnable=1 -GCoalesce=1
 PARAMS_slim := -GLineBEnable=0 -GCoalesce=0
 
+# Unit models are built as unoptimized C++ in one file per class, the form the
+# mutant runner builds. That compiles several times faster than split or
+# optimized C++, the unit runs are short, and a mutant's build finds the
+# classes it does not change in the compiler cache. Units whose runs are long
+# add -O1.
+UNIT_BUILD_FLAGS := --output-split 0 --output-split-cfuncs 4000 \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 UNIT_TESTS := unit-common unit-rx_parse unit-seq_win unit-pos_mac unit-lot_round unit-orders unit-ctrl
 
 .PHONY: all signoff lint test elab model synth pnr check-tools clean \
@@ -58,8 +66,10 @@ $(BUILDS:%=elab-%): elab-%:
 		|| { cat $(BUILD_DIR)/elab-$*/elab.log; exit 1; }
 	@echo "elab-$*: passed"
 
-# test: unit tests, then the top-level regression in both simulators
-test: $(UNIT_TESTS) tb-regress
+# test: the top-level regression in both simulators, and the unit tests; the
+# regression is named first because make -j starts prerequisites in order and
+# it takes longest
+test: tb-regress $(UNIT_TESTS)
 
 -include dv/unit/common/common.mk
 -include dv/unit/rx_parse/rx_parse.mk

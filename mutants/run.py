@@ -83,17 +83,25 @@ def wrapper_folder(build):
 ACTIVE = set()
 
 
-def stop_all(signum, frame):
+def stop_all(code):
     for process in list(ACTIVE):
         try:
             os.killpg(process.pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
-    os._exit(128 + signum)
+    sys.stdout.flush()
+    os._exit(code)
 
 
-def run_test(tree, build, target, timeout, path, variables=(), log_name="test.log"):
+def on_signal(signum, frame):
+    stop_all(128 + signum)
+
+
+def run_test(tree, build, target, timeout, path, recache=False, variables=(),
+             log_name="test.log"):
     environment = dict(os.environ, PATH=path + os.pathsep + os.environ["PATH"])
+    if recache:
+        environment["CCACHE_RECACHE"] = "1"
     os.makedirs(build, exist_ok=True)
     log = os.path.join(build, log_name)
     start = time.monotonic()
@@ -133,8 +141,8 @@ def main():
     parser.add_argument("--update", action="store_true",
                         help="write each outcome into the status column")
     args = parser.parse_args()
-    signal.signal(signal.SIGTERM, stop_all)
-    signal.signal(signal.SIGINT, stop_all)
+    signal.signal(signal.SIGTERM, on_signal)
+    signal.signal(signal.SIGINT, on_signal)
 
     root = os.path.abspath(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     build = os.path.abspath(args.build)
@@ -146,32 +154,23 @@ def main():
     files = project_files(root)
     path = wrapper_folder(build)
 
-    # unmutated run of each test, which must pass and sets the time-out
+    # Unmutated run of each test, which must pass and sets the time-out. It
+    # compiles every object again rather than take the unit tests' objects
+    # from the compiler cache, so that the time-out allows for a whole build.
     def baseline(target):
         tree = os.path.join(build, "baseline", target, "tree")
         copy_tree(root, files, tree)
-        return target, run_test(tree, os.path.join(build, "baseline", target, "build"), target,
-                                None, path)
+        return run_test(tree, os.path.join(build, "baseline", target, "build"), target, None, path,
+                        recache=True)
 
-    limits = {}
-    targets = sorted({row["test"] for row in selected})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for target, (code, output, seconds) in pool.map(baseline, targets):
-            print(f"baseline {target}: {'passed' if code == 0 else 'FAILED'} in {seconds:.0f} s",
-                  flush=True)
-            if code != 0:
-                print(output[-3000:])
-                sys.exit(f"run.py: {target} fails without a mutant, so no mutant can be judged")
-            limits[target] = 3 * seconds + 120
-
-    def judge(row):
+    def judge(row, limit):
         folder = os.path.join(build, row["id"])
         tree = os.path.join(folder, "tree")
         copy_tree(root, files, tree)
         if not apply_mutant(tree, row):
-            return row, "gone", 0.0
-        code, output, seconds = run_test(tree, os.path.join(folder, "build"), row["test"],
-                                         limits[row["test"]], path)
+            return "gone", 0.0
+        code, output, seconds = run_test(tree, os.path.join(folder, "build"), row["test"], limit,
+                                         path)
         result = outcome(code, output)
         if result == "killed":
             shutil.rmtree(tree, ignore_errors=True)
@@ -181,17 +180,48 @@ def main():
         if result == "survived" and row["status"].startswith("equivalent"):
             code, output, proof_seconds = run_test(root, os.path.join(folder, "build"),
                                                    "mutant-equiv", None, path,
-                                                   [f"MUTANT={row['id']}"], "equiv.log")
+                                                   variables=[f"MUTANT={row['id']}"],
+                                                   log_name="equiv.log")
             result = "proved" if code == 0 else "unproved"
             seconds += proof_seconds
-        return row, result, seconds
+        return result, seconds
 
+    # A test's rows start as soon as its own baseline passes, and the rows of
+    # the slowest tests go first, so that no long row is left for the end.
+    rows_of = {}
+    for row in selected:
+        rows_of.setdefault(row["test"], []).append(row)
+    targets = sorted(rows_of, key=lambda target: -len(rows_of[target]))
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, result, seconds in pool.map(judge, selected):
-            results[row["id"]] = result
-            print(f"{row['id']} {result:9s} {seconds:5.0f} s  {row['file']}:{row['line']}  "
-                  f"{row['old']}  ->  {row['new']}", flush=True)
+        waiting = {pool.submit(baseline, target): ("baseline", target) for target in targets}
+        ready = []
+        while waiting:
+            done, _ = concurrent.futures.wait(waiting,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item = waiting.pop(future)
+                if kind == "baseline":
+                    code, output, seconds = future.result()
+                    print(f"baseline {item}: {'passed' if code == 0 else 'FAILED'} in "
+                          f"{seconds:.0f} s", flush=True)
+                    if code != 0:
+                        print(output[-3000:])
+                        print(f"run.py: {item} fails without a mutant, so no mutant can be "
+                              "judged", file=sys.stderr, flush=True)
+                        stop_all(1)
+                    ready += [(seconds, row, 3 * seconds + 120) for row in rows_of[item]]
+                else:
+                    result, seconds = future.result()
+                    results[item["id"]] = result
+                    print(f"{item['id']} {result:9s} {seconds:5.0f} s  {item['file']}:"
+                          f"{item['line']}  {item['old']}  ->  {item['new']}", flush=True)
+            # the pool runs its queue in order, so only as many rows as there
+            # are free workers are handed to it, the slowest test's first
+            ready.sort(key=lambda entry: -entry[0])
+            while ready and len(waiting) < args.jobs:
+                _, row, limit = ready.pop(0)
+                waiting[pool.submit(judge, row, limit)] = ("row", row)
 
     with open(os.path.join(build, "results.csv"), "w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
