@@ -48,5 +48,7 @@ bind btw_ctrl btw_ctrl_chk u_ctrl_chk (
     .source_count  (u_evq.source_count),
     .arrival_push  (u_evq.arrival_push),
     .arrival_full  (u_evq.arrival_full),
-    .arrival_count (u_evq.arrival_count)
+    .arrival_count (u_evq.arrival_count),
+    .pos_overflow  (evt_pos.overflow),
+    .overflow_bit  (u_regs.evq_overflow_q)
 );

@@ -59,7 +59,9 @@ module btw_ctrl_chk
     input logic [          Sources-1:0][SourceCountWidth-1:0] source_count,
     input logic                                               arrival_push,
     input logic                                               arrival_full,
-    input logic [ArrivalCountWidth-1:0]                       arrival_count
+    input logic [ArrivalCountWidth-1:0]                       arrival_count,
+    input logic                                               pos_overflow,
+    input logic                                               overflow_bit
 );
 
   localparam logic [PendingWidth-1:0] CmdCapacity = CmdQueueDepth[PendingWidth-1:0];
@@ -218,5 +220,9 @@ module btw_ctrl_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) !(arrival_push && arrival_full))
   else $error("btw_ctrl_chk: event arrival FIFO overflowed");
+
+  // an event lost in the positions' own buffer
+  assert property (@(posedge clk) disable iff (!rst_n) pos_overflow |=> overflow_bit)
+  else $error("btw_ctrl_chk: position event overflow did not set the overflow status");
 
 endmodule

@@ -33,7 +33,8 @@ module btw_pos_mac_chk
     input logic          [ UndoEntries-1:0] failed,
     input logic          [ UndoEntries-1:0] released,
     input logic                             event_overflow,
-    input logic                             evt_valid
+    input logic                             evt_valid,
+    input logic                             evt_overflow
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -73,7 +74,7 @@ module btw_pos_mac_chk
   else $error("btw_pos_mac_chk: late op without an issued op");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {early_valid, late_valid, host_op_ready, evt_valid, init_busy}
+      {early_valid, late_valid, host_op_ready, evt_valid, evt_overflow, init_busy}
   ))
   else $error("btw_pos_mac_chk: unknown control output");
 
@@ -100,8 +101,12 @@ module btw_pos_mac_chk
   assert property (@(posedge clk) disable iff (!rst_n) hop_done_valid |-> !done_full)
   else $error("btw_pos_mac_chk: done queue overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !event_overflow)
-  else $error("btw_pos_mac_chk: event queue overflow");
+  // a refused event is allowed, but the controller must hear of it
+  assert property (@(posedge clk) disable iff (!rst_n) event_overflow |=> evt_overflow)
+  else $error("btw_pos_mac_chk: event buffer overflow not reported");
+
+  assert property (@(posedge clk) disable iff (!rst_n) evt_overflow |-> $past(event_overflow))
+  else $error("btw_pos_mac_chk: event buffer overflow reported without one");
 
   // undo pools
   assert property (@(posedge clk) disable iff (!rst_n) alloc_req |-> alloc_ok)
@@ -192,5 +197,6 @@ bind btw_pos_mac btw_pos_mac_chk u_chk (
     .failed         (dep.failed),
     .released       (released),
     .event_overflow (event_overflow),
-    .evt_valid      (evt.valid)
+    .evt_valid      (evt.valid),
+    .evt_overflow   (evt.overflow)
 );

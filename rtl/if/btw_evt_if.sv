@@ -3,7 +3,12 @@ interface btw_evt_if;
 
   logic       valid;
   btw_event_t event_data;
+  logic       overflow;
 
   modport src(output valid, output event_data);
   modport ctrl(input valid, input event_data);
+
+  // a source that buffers its events reports the one it could not keep
+  modport buffered_src(output valid, output event_data, output overflow);
+  modport buffered_ctrl(input valid, input event_data, input overflow);
 endinterface

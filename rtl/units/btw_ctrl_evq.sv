@@ -7,7 +7,7 @@ module btw_ctrl_evq
     input logic rst_n,
 
     btw_evt_if.ctrl evt_win,
-    btw_evt_if.ctrl evt_pos,
+    btw_evt_if.buffered_ctrl evt_pos,
     btw_evt_if.ctrl evt_lot,
     btw_evt_if.ctrl evt_tx,
     btw_evt_if.ctrl evt_queue,
@@ -139,7 +139,8 @@ module btw_ctrl_evq
   // admission
   assign drain_critical = evt_is_critical(drain_event.w0[31:24]);
   assign admit = drain_valid && count < (drain_critical ? CriticalLimit : InfoLimit);
-  assign overflow = drain_valid && drain_critical && !admit;
+  // position events are critical, so one lost in their own buffer counts as lost here
+  assign overflow = drain_valid && drain_critical && !admit || evt_pos.overflow;
   assign drop_inc = drain_valid && !drain_critical && !admit;
 
   // The two oldest events are held in flops, so the next one is ready as

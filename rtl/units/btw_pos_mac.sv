@@ -1,28 +1,28 @@
 module btw_pos_mac
   import btw_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-           btw_win_if.pos  fill,
-           btw_lkp_if.pos  lkp,
-           btw_host_if.pos host,
-           btw_hop_if.pos  hop_start,
-           btw_hop_if.pos  hop_done,
-           btw_op_if.pos   op,
-           btw_dep_if.pos  dep,
-           btw_evt_if.src  evt,
-    output logic           init_busy,
-    output logic           corr_inc,
-    output logic           uncorr_inc,
-    output logic           rejected_inc,
-    output logic           undone_inc
+    input  logic                   clk,
+    input  logic                   rst_n,
+           btw_win_if.pos          fill,
+           btw_lkp_if.pos          lkp,
+           btw_host_if.pos         host,
+           btw_hop_if.pos          hop_start,
+           btw_hop_if.pos          hop_done,
+           btw_op_if.pos           op,
+           btw_dep_if.pos          dep,
+           btw_evt_if.buffered_src evt,
+    output logic                   init_busy,
+    output logic                   corr_inc,
+    output logic                   uncorr_inc,
+    output logic                   rejected_inc,
+    output logic                   undone_inc
 );
 
   localparam int HedgeOpBits = $bits(btw_hedge_op_t);
   localparam int HopDepth = 4;
   localparam int HopCountWidth = $clog2(HopDepth + 1);
   localparam int EventInputs = 2;
-  localparam int EventDepth = 8;
+  localparam int EventDepth = 16;
   localparam logic [UndWidth-1:0] LastUnd = $unsigned(UndWidth'(NumUnderlyings - 1));
 
   // post-reset clear, starting one cycle after reset so that no op issues during it
@@ -259,10 +259,7 @@ module btw_pos_mac
   // rejected records
   logic [EventInputs-1:0] event_push;
   btw_event_t event_in[EventInputs];
-  // verilator lint_off UNUSEDSIGNAL
-  // for the bound checker
   logic event_overflow;
-  // verilator lint_on UNUSEDSIGNAL
 
   assign event_push[0] = fill_item && reject == REJ_OPT_UND_ECC;
   assign event_in[0] = '{32'b0, 32'b0, 32'b0, {EVT_OPT_INDEX_LOST, 10'b0, item.opt_id}};
@@ -286,6 +283,12 @@ module btw_pos_mac
       .event_data(evt.event_data),
       .overflow  (event_overflow)
   );
+
+  // refused events, to the controller
+  always_ff @(posedge clk) begin
+    if (!rst_n) evt.overflow <= 1'b0;
+    else evt.overflow <= event_overflow;
+  end
 
   // counter strobes
   always_ff @(posedge clk) begin
