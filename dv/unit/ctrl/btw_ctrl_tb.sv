@@ -1145,6 +1145,20 @@ module btw_ctrl_tb
     check_reg(RegStatus, "overflow cleared");
     check(!host_inhibit, "overflow cleared: host inhibit");
 
+    // an event lost in the positions' own buffer sets the same bit
+    evt_pos.overflow <= 1'b1;
+    @(posedge clk);
+    evt_pos.overflow <= 1'b0;
+    exp_overflow = 1'b1;
+    idle(2);
+    check_reg(RegStatus, "position overflow");
+    check(host_inhibit, "position overflow: no host inhibit");
+    check_reg(RegEvqCount, "position overflow");
+    write_reg(RegStatusClear, 32'h10, "clear position overflow");
+    exp_overflow = 1'b0;
+    check_reg(RegStatus, "position overflow cleared");
+    check(!host_inhibit, "position overflow cleared: host inhibit");
+
     // lost option index
     raise_one(1, '{w0: {EVT_OPT_INDEX_LOST, 24'h1234}, w1: 0, w2: 0, w3: 0});
     quiet();
@@ -1256,6 +1270,7 @@ module btw_ctrl_tb
     cycle = 0;
     evt_win.valid = 1'b0;
     evt_pos.valid = 1'b0;
+    evt_pos.overflow = 1'b0;
     evt_lot.valid = 1'b0;
     evt_tx.valid = 1'b0;
     evt_queue.valid = 1'b0;

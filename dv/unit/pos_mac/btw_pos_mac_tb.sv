@@ -14,6 +14,8 @@ module btw_pos_mac_tb;
   localparam int OptCols = (OptWordBits + OptTileWidth - 1) / OptTileWidth;
   localparam int ReleaseDelay = PosLatency + LotLatency + 1;
   localparam int MaxFailures = 20;
+  localparam int EventBufferDepth = 16;
+  localparam int FrameRecords = 8;
 
   // clock, reset, cycle count
   logic   clk = 1'b0;
@@ -185,6 +187,8 @@ module btw_pos_mac_tb;
   hop_offer_t done_offer[$];
   opt_rsp_t opt_rsp_q[$];
   btw_event_t event_q[$];
+  bit overflow_due[longint];
+  int overflow_seen = 0;
 
   // expected and seen counts
   int rejected_expected = 0;
@@ -224,7 +228,7 @@ module btw_pos_mac_tb;
   function automatic btw_opt_entry_t opt_model_entry(int id);
     btw_opt_entry_t entry;
     entry.index.valid = opt_valid_m.exists(id) ? opt_valid_m[id] : 1'b0;
-    entry.index.und = opt_und_m.exists(id) ? UndWidth'(opt_und_m[id]) : '0;
+    entry.index.und   = opt_und_m.exists(id) ? UndWidth'(opt_und_m[id]) : '0;
     entry.hedge_units = opt_units_m.exists(id) ? opt_units_m[id] : '0;
     return entry;
   endfunction
@@ -653,6 +657,7 @@ module btw_pos_mac_tb;
     done_offer.delete();
     opt_rsp_q.delete();
     event_q.delete();
+    overflow_due.delete();
     model.reset();
     opt_valid_m.delete();
     opt_und_m.delete();
@@ -975,13 +980,23 @@ module btw_pos_mac_tb;
   function automatic void check_rejects(longint now);
     plan_t plan;
     btw_reject_e reject;
+    btw_event_t raised[$];
+    int room;
     if (!(fill.valid && fill.item.kind == WIN_FILL) || pos_init_busy) return;
     plan   = plans[now];
     reject = reject_of(plan);
     if (reject == REJ_NONE) return;
     rejected_expected++;
-    if (reject == REJ_OPT_UND_ECC) event_q.push_back(index_lost_event(plan.item));
-    event_q.push_back(rejected_event(plan.item, reject));
+    if (reject == REJ_OPT_UND_ECC) raised.push_back(index_lost_event(plan.item));
+    raised.push_back(rejected_event(plan.item, reject));
+
+    // The buffer passes one event on in every cycle in which it holds one,
+    // and takes this record's events in order while they fit.
+    room = EventBufferDepth - event_q.size() + int'(event_q.size() != 0);
+    foreach (raised[i]) begin
+      if (i < room) event_q.push_back(raised[i]);
+      else overflow_due[now+1] = 1'b1;
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -1092,6 +1107,11 @@ module btw_pos_mac_tb;
         end
       end
 
+      check(evt.overflow == overflow_due.exists(now), $sformatf(
+            "event overflow %0b, expected %0b", evt.overflow, overflow_due.exists(now)));
+      overflow_seen += int'(evt.overflow);
+      if (overflow_due.exists(now)) overflow_due.delete(now);
+
       // counter strobes
       rejected_seen += int'(rejected_inc);
       undone_seen += int'(undone_inc);
@@ -1145,7 +1165,7 @@ module btw_pos_mac_tb;
   task automatic write_option(int id, bit valid, int und, logic [UnitsWidth-1:0] hedge_units);
     btw_opt_entry_t entry;
     entry.index.valid = valid;
-    entry.index.und = UndWidth'(und);
+    entry.index.und   = UndWidth'(und);
     entry.hedge_units = hedge_units;
     opt_q.push_back('{cycle, 1'b1, id, entry});
   endtask
@@ -1177,8 +1197,8 @@ module btw_pos_mac_tb;
 
   task automatic hedge_op(btw_op_kind_e kind, int und, longint hedge_units);
     btw_hedge_op_t hedge_op_data;
-    hedge_op_data.kind  = kind;
-    hedge_op_data.und   = UndWidth'(und);
+    hedge_op_data.kind = kind;
+    hedge_op_data.und = UndWidth'(und);
     hedge_op_data.amount = OrderUnitsWidth'(hedge_units);
     if (kind inside {OP_COMMIT, OP_ABORT}) done_q.push_back('{cycle, hedge_op_data});
     else start_q.push_back('{cycle, hedge_op_data});
@@ -1297,7 +1317,7 @@ module btw_pos_mac_tb;
     begin
       btw_opt_entry_t entry;
       entry.index.valid = 1'b1;
-      entry.index.und = 10'd13;
+      entry.index.und   = 10'd13;
       entry.hedge_units = 32'h0000_0100;
       opt_q.push_back('{cycle + 5, 1'b1, 310, entry});
     end
@@ -1359,6 +1379,27 @@ module btw_pos_mac_tb;
     commit_all_lines();
   endtask
 
+  // Index losses in consecutive cycles raise two events each. A run of 8, as
+  // the replays of one failed frame, fits, and a longer run overflows.
+  task automatic test_event_burst();
+    directed_option(316, 14, 32'h0001_0000);
+    flip_opt(316, 1'b1);
+    flip_opt(316, 1'b1);
+    for (int k = 0; k < FrameRecords; k++) begin
+      plan_fill(cycle + 4 + k, fill_item(0, 1'b0, 316, 1'b0, k + 1, REJ_NONE));
+    end
+    wait_idle();
+    check(overflow_seen == 0, $sformatf("a run of %0d index losses overflowed", FrameRecords));
+    for (int k = 0; k < EventBufferDepth + 4; k++) begin
+      plan_fill(cycle + 4 + k, fill_item(k % 2, 1'b0, 316, 1'b1, k + 1, REJ_NONE));
+    end
+    wait_idle();
+    check(overflow_seen > 0, $sformatf(
+          "a run of %0d index losses did not overflow", EventBufferDepth + 4));
+    write_option(316, 1'b1, 14, 32'h0001_0000);
+    wait_idle();
+  endtask
+
   // read back every position through the ops, which the monitor compares with the model
   task automatic read_all_positions();
     for (int und = 0; und < NumUnderlyings; und++) host_op(OP_POS_READ, und, 0, 0);
@@ -1406,6 +1447,7 @@ module btw_pos_mac_tb;
     test_queues();
     test_overflow();
     test_option_ecc();
+    test_event_burst();
 
     opt_flip_percent = 3;
     random_phase(random_cycles);
