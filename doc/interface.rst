@@ -1238,6 +1238,16 @@ other units can fall between the two. A ``RECORD_REJECTED`` with reason 5 is
 queued ahead of its ``FROZEN``, unless it waits behind five or more earlier
 position events, which only a burst of index losses can cause.
 
+Position events wait in a buffer of 16 events, which passes one event on to the
+queue in every cycle in which it holds one. The events of one record are taken
+in order while they fit in the room that remains after that cycle's event has
+been passed on. An event that does not fit is lost, and it sets
+``STATUS.evq_overflow`` and inhibits hedging like a critical event refused by a
+full queue. Because an index loss raises two events, index losses in
+consecutive cycles fill the buffer by one event per cycle. The 8 replays of one
+failed frame fit, together with the live fills that can fall between them, and
+only a longer run of index losses can overflow it.
+
 The two oldest queued events are held in flops, and an event is written to the
 event queue RAM only while two or more older events are queued. Each event
 read from the RAM is checked once, as it moves up to the flops. A single-bit
