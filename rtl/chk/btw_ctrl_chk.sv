@@ -52,6 +52,7 @@ module btw_ctrl_chk
     input logic                                               evq_admit,
     input logic                                               evq_pop,
     input logic                                               evq_head_valid,
+    input logic [          Sources-1:0]                       source_valid,
     input logic [          Sources-1:0]                       source_push,
     input logic [          Sources-1:0]                       source_full,
     input logic [          Sources-1:0]                       source_pop,
@@ -220,6 +221,11 @@ module btw_ctrl_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) !(arrival_push && arrival_full))
   else $error("btw_ctrl_chk: event arrival FIFO overflowed");
+
+  // an event refused by its full source FIFO
+  assert property (@(posedge clk) disable iff (!rst_n) (source_valid & ~source_push) != '0 |=>
+      overflow_bit)
+  else $error("btw_ctrl_chk: an event lost at a full source FIFO did not set the overflow status");
 
   // an event lost in the positions' own buffer
   assert property (@(posedge clk) disable iff (!rst_n) pos_overflow |=> overflow_bit)

@@ -37,6 +37,8 @@ module btw_ctrl_evq
 
   // source FIFOs, one per unit, in drain order
   logic [Sources-1:0] source_valid;
+  logic [Sources-1:0] source_taken;
+  logic source_lost;
   btw_event_t source_event[Sources];
   logic [Sources-1:0] source_pop;
   logic [Sources-1:0] source_full;
@@ -53,6 +55,11 @@ module btw_ctrl_evq
   assign source_event[3] = evt_tx.event_data;
   assign source_event[4] = evt_queue.event_data;
 
+  // An event that finds its FIFO full is lost and reported as an overflow, and
+  // its bit stays out of the arrival mask so the mask matches what was stored.
+  assign source_taken = source_valid & (~source_full | source_pop);
+  assign source_lost = (source_valid & ~source_taken) != '0;
+
   for (genvar s = 0; s < Sources; s++) begin : g_source
     btw_fifo #(
         .Width(EventBits),
@@ -60,7 +67,7 @@ module btw_ctrl_evq
     ) u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
-        .push     (source_valid[s]),
+        .push     (source_taken[s]),
         .push_data(source_event[s]),
         .full     (source_full[s]),
         .pop      (source_pop[s]),
@@ -84,7 +91,7 @@ module btw_ctrl_evq
   logic [Sources-1:0] waiting;
   logic [Sources-1:0] pick;
 
-  assign arrival_push = source_valid != '0;
+  assign arrival_push = source_taken != '0;
 
   btw_fifo #(
       .Width(Sources),
@@ -93,7 +100,7 @@ module btw_ctrl_evq
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (arrival_push),
-      .push_data(source_valid),
+      .push_data(source_taken),
       .full     (arrival_full),
       .pop      (arrival_pop),
       .pop_data (arrival_head),
@@ -139,8 +146,9 @@ module btw_ctrl_evq
   // admission
   assign drain_critical = evt_is_critical(drain_event.w0[31:24]);
   assign admit = drain_valid && count < (drain_critical ? CriticalLimit : InfoLimit);
-  // position events are critical, so one lost in their own buffer counts as lost here
-  assign overflow = drain_valid && drain_critical && !admit || evt_pos.overflow;
+  // position events are critical, so one lost in their own buffer counts as lost here,
+  // as does any event lost at a full source FIFO
+  assign overflow = drain_valid && drain_critical && !admit || evt_pos.overflow || source_lost;
   assign drop_inc = drain_valid && !drain_critical && !admit;
 
   // The two oldest events are held in flops, so the next one is ready as
