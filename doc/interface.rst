@@ -1262,6 +1262,13 @@ consecutive cycles fill the buffer by one event per cycle. The 8 replays of one
 failed frame fit, together with the live fills that can fall between them, and
 only a longer run of index losses can overflow it.
 
+In front of the queue the events of each unit wait in a FIFO of 4 events, and
+the queue takes one event in each cycle from these FIFOs, in arrival order. An
+event that finds its unit's FIFO full is lost, and it sets
+``STATUS.evq_overflow`` and inhibits hedging in the same way. A FIFO fills only
+when several units raise events in the same cycles for longer than its depth
+allows.
+
 The two oldest queued events are held in flops, and an event is written to the
 event queue RAM only while two or more older events are queued. Each event
 read from the RAM is checked once, as it moves up to the flops. A single-bit
