@@ -369,17 +369,24 @@ void btw_model_queue_lost(void) {
   raise_event(evt_w0(BTW_EVT_QUEUE_REBUILD, 0), 0, 0, 0, 0xFFFFFFFFu);
 }
 
-/* a full scrub pass corrects and counts every single-bit error of the option table */
+/* every read of an option word counts what it meets, once per counter, and a word that can be
+   corrected whole is written back */
+static uint8_t opt_read(uint32_t opt) {
+  uint8_t *fault = &m.opt_fault[opt & (NUM_OPTIONS - 1)];
+  uint8_t seen = *fault;
+  int index_fault = seen & 3;
+  int units_fault = seen >> 2;
+  if (index_fault == FAULT_DOUBLE || units_fault == FAULT_DOUBLE)
+    m.counter[BTW_CNT_ECC_OPT_UNCORR]++;
+  else
+    *fault = 0;
+  if (index_fault == FAULT_SINGLE || units_fault == FAULT_SINGLE) m.counter[BTW_CNT_ECC_OPT_CORR]++;
+  return seen;
+}
+
+/* one scrub pass reads every entry once */
 void btw_model_scrub_pass(void) {
-  for (int i = 0; i < NUM_OPTIONS; i++) {
-    uint8_t f = m.opt_fault[i];
-    if ((f & 3) == FAULT_SINGLE || (f >> 2) == FAULT_SINGLE) {
-      if ((f & 3) != FAULT_DOUBLE && (f >> 2) != FAULT_DOUBLE) {
-        m.counter[BTW_CNT_ECC_OPT_CORR]++;
-        m.opt_fault[i] = 0;
-      }
-    }
-  }
+  for (int i = 0; i < NUM_OPTIONS; i++) opt_read((uint32_t)i);
 }
 
 /* hedge decision, steps 1 to 8 */
@@ -577,21 +584,14 @@ static int issue_fill(int line, int slot, uint64_t seq, const record_t *rec, ope
     reason = BTW_REJ_QTY;
 
   /* option lookup */
+  uint8_t fault = rec->opt_raw < NUM_OPTIONS ? opt_read(rec->opt_raw) : 0;
   if (!reason) {
-    uint8_t *fault = &m.opt_fault[rec->opt_raw];
-    int index_fault = *fault & 3;
-    int units_fault = *fault >> 2;
-    if (index_fault == FAULT_DOUBLE) {
-      m.counter[BTW_CNT_ECC_OPT_UNCORR]++;
+    if ((fault & 3) == FAULT_DOUBLE) {
       m.opt_index_lost = 1;
       raise_event(evt_w0(BTW_EVT_OPT_INDEX_LOST, rec->opt_raw & (NUM_OPTIONS - 1)), 0, 0, 0, 0xFFFFFFFFu);
       reason = BTW_REJ_OPT_UND_ECC;
-    } else if (units_fault == FAULT_DOUBLE) {
-      m.counter[BTW_CNT_ECC_OPT_UNCORR]++;
+    } else if ((fault >> 2) == FAULT_DOUBLE) {
       reason = m.opt[rec->opt_raw].valid ? BTW_REJ_OPT_DATA_ECC : BTW_REJ_OPT_INVALID;
-    } else if (*fault) {
-      m.counter[BTW_CNT_ECC_OPT_CORR]++;
-      *fault = 0;
     }
     if (!reason && !m.opt[rec->opt_raw].valid) reason = BTW_REJ_OPT_INVALID;
   }
@@ -653,12 +653,15 @@ static int record_token(int line, int handle, const frame_t *fr, int index) {
   open_frame(line, handle, slot);
   open_frame_t *f = &m.open[line];
 
+  /* records that are not issued are looked up all the same */
   if (s->state == SES_DISABLED) {
+    if (rec->opt_raw < NUM_OPTIONS) opt_read(rec->opt_raw);
     m.counter[BTW_CNT_WIN_DISABLED]++;
     return -1;
   }
 
   int und = -1;
+  int issued = 0;
   int seen_done = in_window(s, seq) && (*map_at(s, seq) == SLOT_COMMITTED || *map_at(s, seq) == SLOT_LOST);
   if (seq < s->next || seen_done || parked_index(line, slot, seq) >= 0 || parked_index(other, slot, seq) >= 0 ||
       is_pending_on(line, slot, seq)) {
@@ -685,10 +688,12 @@ static int record_token(int line, int handle, const frame_t *fr, int index) {
     s->pending_line[seq & (WINDOW - 1)] = (uint8_t)line;
     track(f, slot, seq);
     und = issue_fill(line, slot, seq, rec, f);
+    issued = 1;
   } else if (!f->beyond) {
     f->beyond = 1;
     f->beyond_seq = seq;
   }
+  if (!issued && rec->opt_raw < NUM_OPTIONS) opt_read(rec->opt_raw);
   update_session(slot, 0);
   return und;
 }
@@ -1139,6 +1144,7 @@ static void execute(uint32_t op) {
       break;
     }
     case BTW_OP_OPT_READ: {
+      opt_read(a[0]);
       const option_t *o = &m.opt[a[0] & (NUM_OPTIONS - 1)];
       memset(out, 0, sizeof out);
       out[0] = ((uint32_t)o->valid << 31) | (uint32_t)o->und;
