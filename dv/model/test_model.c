@@ -685,6 +685,96 @@ static void test_meets(void) {
   btw_model_evt_clear();
 }
 
+/* option ECC counters count reads, whatever becomes of the record */
+static void test_option_reads(void) {
+  rec_t rec = {7, 0, 10};
+  uint8_t fa[400], fb[400];
+  uint32_t read[1] = {7};
+
+  /* parked copy and its replay, all three reads meeting a units double flip */
+  setup_feed();
+  lot_write(3, 10, BTW_ROUND_ZERO, 10, 100, 100000);
+  btw_model_fault(BTW_MEM_OPT, 7, BTW_OPT_PART_UNITS, 2);
+  int la = build(fa, 0x0A000101u, 30001, 0x5E550001u, 100, &rec, 1);
+  int lb = build(fb, 0x0A000102u, 30001, 0x5E550001u, 100, &rec, 1);
+  int ha = load(0, fa, la, 1);
+  int hb = load(1, fb, lb, 0);
+  btw_model_merge(ha, 0, now += 4);
+  CHECK_EQ("accepted record read", counter(BTW_CNT_ECC_OPT_UNCORR), 1);
+  btw_model_merge(hb, 0, now += 4);
+  CHECK_EQ("copy parked", counter(BTW_CNT_WIN_PARKED), 1);
+  CHECK_EQ("parked copy read", counter(BTW_CNT_ECC_OPT_UNCORR), 2);
+  CHECK_EQ("parked copy rejects nothing", counter(BTW_CNT_PIPE_REJECTED), 1);
+  btw_model_merge(ha, 1, now += 4);
+  CHECK_EQ("copy replayed", counter(BTW_CNT_WIN_REPLAYED), 1);
+  CHECK_EQ("replay read", counter(BTW_CNT_ECC_OPT_UNCORR), 3);
+  CHECK_EQ("replay rejected", counter(BTW_CNT_PIPE_REJECTED), 2);
+  btw_model_merge(hb, 1, now += 4);
+  CHECK_EQ("no single flip met", counter(BTW_CNT_ECC_OPT_CORR), 0);
+
+  /* a parked copy's read corrects a single flip, so its replay meets none */
+  setup_feed();
+  ha = load(0, fa, la, 1);
+  hb = load(1, fb, lb, 0);
+  btw_model_merge(ha, 0, now += 4);
+  btw_model_fault(BTW_MEM_OPT, 7, BTW_OPT_PART_INDEX, 1);
+  btw_model_merge(hb, 0, now += 4);
+  CHECK_EQ("parked copy corrects", counter(BTW_CNT_ECC_OPT_CORR), 1);
+  btw_model_merge(ha, 1, now += 4);
+  btw_model_merge(hb, 1, now += 4);
+  CHECK_EQ("replay of a corrected entry", counter(BTW_CNT_ECC_OPT_CORR), 1);
+  CHECK_EQ("replay committed", btw_model_session_next(0), 101);
+
+  /* duplicate on the other line */
+  setup_feed();
+  lot_write(3, 10, BTW_ROUND_ZERO, 10, 100, 100000);
+  send(0, 100, &rec, 1, 0);
+  btw_model_fault(BTW_MEM_OPT, 7, BTW_OPT_PART_UNITS, 2);
+  send(1, 100, &rec, 1, 0);
+  CHECK_EQ("duplicate", counter(BTW_CNT_WIN_DUPLICATE), 1);
+  CHECK_EQ("duplicate read", counter(BTW_CNT_ECC_OPT_UNCORR), 1);
+  CHECK_EQ("duplicate rejects nothing", counter(BTW_CNT_PIPE_REJECTED), 0);
+  CHECK_EQ("duplicate freezes nothing", btw_model_pos_field(3, BTW_POS_F_FROZEN), 0);
+  send(1, 100, &rec, 1, 0);
+  CHECK_EQ("double flip stays for the next read", counter(BTW_CNT_ECC_OPT_UNCORR), 2);
+
+  /* mixed words add one to each counter, on every read */
+  setup_feed();
+  lot_write(3, 10, BTW_ROUND_ZERO, 10, 100, 100000);
+  btw_model_fault(BTW_MEM_OPT, 7, BTW_OPT_PART_INDEX, 1);
+  btw_model_fault(BTW_MEM_OPT, 7, BTW_OPT_PART_UNITS, 2);
+  send(0, 100, &rec, 1, 0);
+  CHECK_EQ("index single, units double: corrected", counter(BTW_CNT_ECC_OPT_CORR), 1);
+  CHECK_EQ("index single, units double: uncorrectable", counter(BTW_CNT_ECC_OPT_UNCORR), 1);
+  CHECK_EQ("units double rejects with reason 5", event_of(BTW_EVT_RECORD_REJECTED, 5u << 20 | 7u, 100, 10), 1);
+  cmd(BTW_OP_OPT_READ, read, 1);
+  CHECK_EQ("host read of a mixed word: corrected", counter(BTW_CNT_ECC_OPT_CORR), 2);
+  CHECK_EQ("host read of a mixed word: uncorrectable", counter(BTW_CNT_ECC_OPT_UNCORR), 2);
+  btw_model_scrub_pass();
+  CHECK_EQ("scrub read of a mixed word: corrected", counter(BTW_CNT_ECC_OPT_CORR), 3);
+  CHECK_EQ("scrub read of a mixed word: uncorrectable", counter(BTW_CNT_ECC_OPT_UNCORR), 3);
+  btw_model_evt_clear();
+
+  setup_feed();
+  btw_model_fault(BTW_MEM_OPT, 7, BTW_OPT_PART_INDEX, 2);
+  btw_model_fault(BTW_MEM_OPT, 7, BTW_OPT_PART_UNITS, 1);
+  send(0, 100, &rec, 1, 0);
+  CHECK_EQ("index double, units single: corrected", counter(BTW_CNT_ECC_OPT_CORR), 1);
+  CHECK_EQ("index double, units single: uncorrectable", counter(BTW_CNT_ECC_OPT_UNCORR), 1);
+  CHECK_EQ("index double rejects with reason 6", event_of(BTW_EVT_RECORD_REJECTED, 6u << 20 | 7u, 100, 10), 1);
+  btw_model_evt_clear();
+
+  /* single flips in both code words count once, and the host read writes them back */
+  setup_feed();
+  btw_model_fault(BTW_MEM_OPT, 7, BTW_OPT_PART_INDEX, 1);
+  btw_model_fault(BTW_MEM_OPT, 7, BTW_OPT_PART_UNITS, 1);
+  cmd(BTW_OP_OPT_READ, read, 1);
+  CHECK_EQ("two single flips count once", counter(BTW_CNT_ECC_OPT_CORR), 1);
+  CHECK_EQ("two single flips are correctable", counter(BTW_CNT_ECC_OPT_UNCORR), 0);
+  send(0, 100, &rec, 1, 0);
+  CHECK_EQ("host read wrote the word back", counter(BTW_CNT_ECC_OPT_CORR), 1);
+}
+
 int main(void) {
   test_rounding();
   test_parse();
@@ -693,6 +783,7 @@ int main(void) {
   test_faults();
   test_dependencies();
   test_meets();
+  test_option_reads();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
