@@ -743,6 +743,11 @@ An undo or an abort on that underlying voids the unstarted order, and when its
 turn comes an evaluation is issued instead of a start (as a start op with no
 units, which no host command waits for).
 
+A decision that reaches the queue while the engine is disarmed is discarded,
+so nothing is queued from reset or a kill until the next ``ARM``. The
+evaluations of ``ARM`` then decide every underlying afresh, and no order is
+built from a position as it stood while the engine was disarmed.
+
 Kill and arm
 ~~~~~~~~~~~~
 
@@ -760,8 +765,11 @@ beat in place of its message. No other order starts until the next ``ARM``.
 In the default build, the decisions of ops issued before the kill that reach
 the order queue after it are taken like any other decision. The order that
 such a decision queues waits for the next ``ARM``, and every later decision for
-its underlying replaces it. A decision that reaches the queue in the cycle of
-the kill is discarded.
+its underlying replaces it. In the slim build these decisions are discarded
+until the next ``ARM`` has armed the engine. A decision that reaches the queue
+in the cycle of the kill is discarded in both builds. One that reaches it after
+the next ``ARM`` has armed the engine is taken in both builds, even when its op
+was issued before the kill.
 
 ``ARM`` is queued like other commands. When executed it arms the engine and
 then evaluates every underlying, 0 to 1,023, as host ops. It completes when

@@ -3,20 +3,20 @@ module btw_hedge_q_fv
 #(
     parameter bit Coalesce = 1'b1
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    dec_valid,
-    input btw_decision_t           decision,
-    input logic                    inflight_busy,
-    input logic                    busy,
-    input logic                    done,
-    input logic                    done_commit,
-    input logic                    gap_inhibit,
-    input logic                    host_inhibit,
-    input logic                    kill,
-    input logic                    arm,
-    input logic                    clordid_write,
-    input logic [ClOrdIdWidth-1:0] clordid_value
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             dec_valid,
+    input btw_decision_t                    decision,
+    input logic                             inflight_busy,
+    input logic                             busy,
+    input logic                             done,
+    input logic                             done_commit,
+    input logic                             gap_inhibit,
+    input logic                             host_inhibit,
+    input logic                             kill,
+    input logic                             arm,
+    input logic                             clordid_write,
+    input logic          [ClOrdIdWidth-1:0] clordid_value
 );
 
   btw_dec_if dec ();
@@ -132,8 +132,12 @@ module btw_hedge_q_fv
 
   assert property (@(posedge clk) !rst_n || !head_corrupt || dut.head_loaded);
   assert property (@(posedge clk) !rst_n || !head_corrupt || !dut.order_valid[dut.head_und]);
-  assert property (@(posedge clk) !rst_n || !head_corrupt || !dut.head_start ||
-      dut.start_from_dec);
+  assert property (@(posedge clk) !rst_n || !head_corrupt || !dut.head_start || dut.start_from_dec);
+
+  // in the slim build nothing is queued while disarmed
+  if (!Coalesce) begin : g_slim
+    assert property (@(posedge clk) !rst_n || armed || dut.order_queued == '0);
+  end
 
   // reachability
   logic [1:0] commits;

@@ -95,6 +95,9 @@ module btw_hedge_q_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         hop_valid && !start |-> hop_op.kind == OP_START && hop_op.amount == '0)
     else $error("btw_hedge_q_chk: unexpected op %0d", hop_op.kind);
+
+    assert property (@(posedge clk) disable iff (!rst_n) !armed |-> order_queued == '0)
+    else $error("btw_hedge_q_chk: underlying queued while disarmed");
   end
 
   // decisions are expected to carry units that match side and quantity

@@ -172,9 +172,11 @@ module btw_hedge_q
       end
     end
 
-    // a queued or sending underlying keeps its order until an undo or abort voids it
+    // A queued or sending underlying keeps its order until an undo or abort
+    // voids it. Decisions are dropped while disarmed, so the queue is empty at
+    // ARM and its evaluations decide every underlying afresh.
     assign dec_held = dec_queued || (msg_active && !ord.done && active_und == decision.und);
-    assign dec_set = dec_live && !dec_held && decision.order;
+    assign dec_set = dec_live && armed && !dec_held && decision.order;
     assign dec_clear = dec_live && dec_queued &&
         (decision.kind == OP_UNDO || decision.kind == OP_ABORT);
   end

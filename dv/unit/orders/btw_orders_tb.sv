@@ -223,6 +223,7 @@ module btw_orders_tb;
   int cov_stale;
   int cov_wait_discard;
   int cov_held;
+  int cov_disarmed;
   int cov_void;
   int cov_eval;
   int cov_bypass_exact;
@@ -440,6 +441,8 @@ module btw_orders_tb;
         cov_withdraw++;
         if (fifo[0] == und) pop_front(cycle, 1'b0);
       end
+    end else if (!m_armed) begin
+      cov_disarmed++;
     end else begin
       held = q_queued[und] || (hold_active && int'(msg_order.und) == und);
       if (held) begin
@@ -937,7 +940,8 @@ module btw_orders_tb;
     return -1;
   endfunction
 
-  // queue the round's underlyings with the engine disarmed
+  // queue the round's underlyings with the engine armed and the host inhibit
+  // holding the starts
   task automatic queue_round(input int unds[EccRound]);
     p_arm = 0;
     p_kill = 0;
@@ -951,8 +955,18 @@ module btw_orders_tb;
     reconfigure();
     traffic = 1'b0;
     drive_gap = 1'b0;
-    drive_host = 1'b0;
+    drive_host = 1'b1;
     run_cycles(40);
+
+    @(negedge clk);
+    check_outputs();
+    drive_inputs();
+    drive_arm = 1'b1;
+    arm = 1'b1;
+    model_step();
+    cycle++;
+    run_cycles(2);
+
     for (int i = 0; i < EccRound; i++) begin
       starts_seen[unds[i]] = 0;
       evals_seen[unds[i]]  = 0;
@@ -977,6 +991,7 @@ module btw_orders_tb;
   task automatic drain_round();
     ecc_slack = 1 << 20;
     traffic = 1'b1;
+    drive_host = 1'b0;
     p_order = 0;
     p_arm = 100;
     for (int i = 0; i < 60 && fifo.size() != 0; i++) run_cycles(100);
@@ -1020,9 +1035,9 @@ module btw_orders_tb;
           "%s: %0d rebuild events, expected %0d", what, rebuild_seen - rebuild_before, rebuilds));
   endtask
 
-  // Damage queued words with the engine disarmed, then let them go. The head
-  // and the read stage hold the first two underlyings, so only words from
-  // position 2 on are still in the RAM.
+  // Damage queued words while the host inhibit holds the starts, then let
+  // them go. The head and the read stage hold the first two underlyings, so
+  // only words from position 2 on are still in the RAM.
   task automatic ecc_test();
     int unds[EccRound];
     int hits;
@@ -1066,6 +1081,7 @@ module btw_orders_tb;
     requeue_from(4);
     ecc_slack = 1 << 20;
     traffic = 1'b1;
+    drive_host = 1'b0;
     p_order = 0;
     p_arm = 100;
     for (int i = 0; i < 2000 && rebuild_seen == rebuild_before; i++) run_cycles(1);
@@ -1178,7 +1194,7 @@ module btw_orders_tb;
     // cases the run must have reached
     check(
         Coalesce ? cov_replace != 0 && cov_withdraw != 0 : cov_held != 0 && cov_void != 0 &&
-              cov_eval != 0,
+              cov_eval != 0 && cov_disarmed != 0,
         "queue cases not reached");
     check(cov_stale != 0, "no stale decision discarded");
     check(cov_wait_discard != 0, "no decision discarded while waiting for an abort");
@@ -1194,8 +1210,10 @@ module btw_orders_tb;
     for (int length = 9; length <= TplBytes; length++)
     check(cov_length[length], $sformatf("no message of length %0d committed", length));
 
-    $display("coverage: replace %0d withdraw %0d held %0d void %0d eval %0d stale %0d wait %0d",
-             cov_replace, cov_withdraw, cov_held, cov_void, cov_eval, cov_stale, cov_wait_discard);
+    $display(
+        "coverage: replace %0d withdraw %0d held %0d void %0d eval %0d disarmed %0d stale %0d wait %0d",
+        cov_replace, cov_withdraw, cov_held, cov_void, cov_eval, cov_disarmed, cov_stale,
+        cov_wait_discard);
     $display(
         "coverage: bypass %0d head %0d commit %0d abort dep %0d kill %0d kill-last %0d hold %0d",
         cov_bypass_exact, cov_head_exact, cov_commit, cov_abort_dep, cov_abort_kill, cov_kill_last,
