@@ -794,11 +794,15 @@ An uncorrectable word in the queue of underlyings is counted
 rebuilt. The underlying at its head keeps its place, and every other
 underlying with an unstarted order (in the slim build also one with a voided
 order) is queued again behind it in ascending index order. The rebuild sweeps
-the 1,024 underlyings in index order, one in each cycle without a decision,
-so it takes at least 1,024 cycles. An underlying that is queued for the first
-time while the sweep runs may start before or after those that are queued
-again, and a further uncorrectable word during the sweep starts the rebuild
-over. A kill ends the rebuild, since it drops every unstarted order.
+the 1,024 underlyings in index order, one in each cycle except those in which
+a decision queues an underlying below the sweep point. Such a decision queues
+an underlying that was not queued, so the rebuild ends within 2,048 cycles
+plus one cycle for each underlying that leaves the head of the queue while it
+runs, and within 1,024 cycles when no decision queues an underlying below the
+sweep point. An underlying that is queued for the first time while the sweep
+runs may start before or after those that are queued again, and a further
+uncorrectable word during the sweep starts the rebuild over. A kill ends the
+rebuild, since it drops every unstarted order.
 
 Order messages
 --------------

@@ -104,7 +104,8 @@ module btw_hedge_q_fv
 
   // An uncorrectable queue word empties the FIFO, starts the sweep at
   // underlying 0 and raises the event. The sweep queues only queued
-  // underlyings outside the head, in cycles without a decision.
+  // underlyings outside the head, or the one a decision queues at the sweep
+  // point, in cycles whose decision does not push.
   logic flushed;
 
   always_ff @(posedge clk) begin
@@ -115,8 +116,9 @@ module btw_hedge_q_fv
   assert property (@(posedge clk) !rst_n || !flushed || dut.rebuild && dut.sweep_und == '0 &&
       dut.fifo_count == '0 && !dut.read_loaded);
   assert property (@(posedge clk) !rst_n || evt.valid == flushed);
-  assert property (@(posedge clk) !rst_n || !dut.sweep_push || !dec_valid && !dut.fifo_push &&
-      dut.order_queued[dut.sweep_und] && !(dut.head_loaded && dut.head_und == dut.sweep_und));
+  assert property (@(posedge clk) !rst_n || !dut.sweep_push || !dut.fifo_push &&
+      (dut.order_queued[dut.sweep_und] || dut.enqueue && decision.und == dut.sweep_und) &&
+      !(dut.head_loaded && dut.head_und == dut.sweep_und));
   assert property (@(posedge clk) !rst_n || !dut.read_to_head || !dut.read_double_err);
 
   // A head word read with an uncorrectable error never starts. It is

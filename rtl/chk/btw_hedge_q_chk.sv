@@ -54,6 +54,8 @@ module btw_hedge_q_chk
 
   logic [ClOrdIdWidth-1:0] expected_clordid;
   int unswept;
+  int rebuild_cycles;
+  int rebuild_leaves;
   logic head_corrupt;
 
   function automatic logic signed [OrderUnitsWidth-1:0] signed_units(
@@ -170,9 +172,41 @@ module btw_hedge_q_chk
   else $error("btw_hedge_q_chk: queue not emptied for the rebuild");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_push |-> !dec_valid && !fifo_push && order_queued[sweep_und] &&
-      !(head_loaded && head_und == sweep_und))
+      sweep_push |-> rebuild && !fifo_push && !(head_loaded && head_und == sweep_und))
   else $error("btw_hedge_q_chk: sweep queued underlying %0d", sweep_und);
+
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_push && !kill |=> order_queued[$past(
+      sweep_und
+  )])
+  else $error("btw_hedge_q_chk: sweep queued an underlying without an order");
+
+  // the sweep pauses only for a decision that pushes
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild && !fifo_push && !fifo_flush && !kill |=> sweep_und == UndWidth'($past(
+      sweep_und
+  ) + 1'b1))
+  else $error("btw_hedge_q_chk: sweep held at underlying %0d", $past(sweep_und));
+
+  // Every pause queues an underlying that was not queued, so the rebuild ends
+  // within 2 x NumUnderlyings cycles plus one for each underlying leaving the head.
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill || fifo_flush) begin
+      rebuild_cycles <= 0;
+      rebuild_leaves <= 0;
+    end else if (rebuild) begin
+      rebuild_cycles <= rebuild_cycles + 1;
+      if (head_leaving) rebuild_leaves <= rebuild_leaves + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild |-> rebuild_cycles < 2 * NumUnderlyings + rebuild_leaves)
+  else
+    $error(
+        "btw_hedge_q_chk: rebuild running for %0d cycles with %0d departures",
+        rebuild_cycles,
+        rebuild_leaves
+    );
 
   assert property (@(posedge clk) disable iff (!rst_n) read_to_head |-> !read_double_err)
   else $error("btw_hedge_q_chk: uncorrectable queue word moved to the head");

@@ -54,7 +54,8 @@ module btw_hedge_q
   logic fifo_push;
   logic fifo_write;
   logic fifo_read;
-  logic [UndWidth-1:0] fifo_wr_und;
+  logic [FifoCode-1:0] dec_und_code;
+  logic [FifoCode-1:0] sweep_und_code;
   logic [FifoCode-1:0] fifo_wr_code;
   // verilator lint_off UNUSEDSIGNAL
   // pad bits above the code word
@@ -225,18 +226,27 @@ module btw_hedge_q
       (!head_loaded || head_leaving);
   assign fifo_push = enqueue && !direct_to_head && !enqueue_late;
   assign fifo_write = fifo_push || sweep_push;
-  assign fifo_wr_und = dec.valid ? decision.und : sweep_und;
   assign read_to_head = read_present && (!head_loaded || head_leaving) && !kill;
   assign read_consumed = read_to_head || (read_loaded && read_double_err);
   assign fifo_read = fifo_count != '0 && (!read_loaded || read_consumed) && !kill;
 
-  // underlying FIFO storage
+  // underlying FIFO storage; both sources are encoded, so the push, which
+  // settles late, only selects the code
   btw_secded_enc #(
       .DataWidth(UndWidth)
   ) u_fifo_enc (
-      .data(fifo_wr_und),
-      .code(fifo_wr_code)
+      .data(decision.und),
+      .code(dec_und_code)
   );
+
+  btw_secded_enc #(
+      .DataWidth(UndWidth)
+  ) u_sweep_enc (
+      .data(sweep_und),
+      .code(sweep_und_code)
+  );
+
+  assign fifo_wr_code = fifo_push ? dec_und_code : sweep_und_code;
 
   btw_ram_1r1w #(
       .Depth(NumUnderlyings),
@@ -338,13 +348,14 @@ module btw_hedge_q
 
   // An uncorrectable queue word loses its underlying, so the FIFO is emptied
   // and refilled from the queued bits in index order, one underlying in each
-  // cycle without a decision. The head keeps its underlying. A new underlying
-  // at or above the sweep is left to the sweep, because a push now would
-  // queue it twice.
+  // cycle whose decision does not push. The head keeps its underlying. A new
+  // underlying at or above the sweep is left to the sweep, because a push now
+  // would queue it twice, and one queued at the sweep point is forwarded.
   assign fifo_flush = fifo_uncorr_event;
   assign enqueue_late = fifo_flush || (rebuild && decision.und >= sweep_und);
-  assign sweep_step = rebuild && !dec.valid;
-  assign sweep_hit = order_queued[sweep_und] && !(head_loaded && head_und == sweep_und);
+  assign sweep_step = rebuild && !fifo_push;
+  assign sweep_hit = (order_queued[sweep_und] && !(head_loaded && head_und == sweep_und)) ||
+      (enqueue && !direct_to_head && decision.und == sweep_und);
   assign sweep_push = sweep_step && sweep_hit;
 
   always_ff @(posedge clk) begin

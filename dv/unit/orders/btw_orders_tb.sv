@@ -239,6 +239,8 @@ module btw_orders_tb;
   int corr_seen;
   int uncorr_seen;
   int rebuild_seen;
+  int rebuild_at;
+  int rebuild_pauses;
   int starts_seen[NumUnderlyings];
   int evals_seen[NumUnderlyings];
 
@@ -594,6 +596,8 @@ module btw_orders_tb;
     if (eval_seen) evals_seen[int'(hop_start.op.und)]++;
     if (evt_queue.valid) begin
       rebuild_seen++;
+      rebuild_at = cycle;
+      rebuild_pauses = 0;
       check(
           evt_queue.event_data.w0 == {8'(EVT_QUEUE_REBUILD), 24'h0} &&
                 evt_queue.event_data.w1 == '0 && evt_queue.event_data.w2 == '0 &&
@@ -1035,11 +1039,42 @@ module btw_orders_tb;
           "%s: %0d rebuild events, expected %0d", what, rebuild_seen - rebuild_before, rebuilds));
   endtask
 
+  // Queue a new underlying while the sweep runs, at the sweep point when und
+  // is negative. A push below the sweep holds it for one cycle, and every
+  // re-queued underlying at or above the sweep is still to come.
+  task automatic queue_in_rebuild(input int und_in, output int und);
+    int sweep;
+    int place;
+    @(negedge clk);
+    check_outputs();
+    drive_inputs();
+    sweep = cycle - rebuild_at - rebuild_pauses;
+    und = und_in < 0 ? sweep : und_in;
+    starts_seen[und] = 0;
+    evals_seen[und] = 0;
+    drive_dec_valid = 1'b1;
+    drive_decision = random_decision(OP_FILL, und);
+    drive_decision.order = 1'b1;
+    drive_decision.start_count = StartCountWidth'(m_count);
+    dec.valid = 1'b1;
+    dec.decision = drive_decision;
+    model_step();
+    cycle++;
+    if (und < sweep) rebuild_pauses++;
+    check(fifo.size() != 0 && fifo[fifo.size()-1] == und, $sformatf(
+          "underlying %0d not queued during the rebuild", und));
+    void'(fifo.pop_back());
+    place = fifo.size();
+    for (int i = fifo.size() - 1; i >= 1; i--) if (fifo[i] >= max2(und, sweep)) place = i;
+    fifo.insert(place, und);
+  endtask
+
   // Damage queued words while the host inhibit holds the starts, then let
   // them go. The head and the read stage hold the first two underlyings, so
   // only words from position 2 on are still in the RAM.
   task automatic ecc_test();
     int unds[EccRound];
+    int added[3];
     int hits;
     int corr_before;
     int uncorr_before;
@@ -1087,9 +1122,14 @@ module btw_orders_tb;
     for (int i = 0; i < 2000 && rebuild_seen == rebuild_before; i++) run_cycles(1);
     check(rebuild_seen == rebuild_before + 1, "no rebuild after the high double-bit flip");
 
-    // hold the starts while the sweep passes underlying 260, then damage its new word
+    // hold the starts while the sweep passes underlying 260, queue new ones
+    // below, at and above the sweep, then damage the new word of 260
     drive_host = 1'b1;
-    run_cycles(600);
+    run_cycles(150);
+    queue_in_rebuild(10, added[0]);
+    queue_in_rebuild(-1, added[1]);
+    queue_in_rebuild(900, added[2]);
+    run_cycles(447);
     position = fifo_position(260);
     check(position >= 3, $sformatf("underlying 260 at queue position %0d", position));
     if (position >= 3) begin
@@ -1100,6 +1140,13 @@ module btw_orders_tb;
     drive_host = 1'b0;
     drain_round();
     check_round(unds, -1);
+    foreach (added[i])
+      check(starts_seen[added[i]] == 1 && evals_seen[added[i]] == 0, $sformatf(
+            "underlying %0d queued during the rebuild: %0d starts, %0d evaluations",
+            added[i],
+            starts_seen[added[i]],
+            evals_seen[added[i]]
+            ));
     check_counts(0, 2, 2, corr_before, uncorr_before, rebuild_before, "second round");
 
     @(negedge clk);

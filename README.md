@@ -148,4 +148,4 @@ None of the rows below corrupts data, loses or duplicates a record, or hangs.
 | Hold margins at the fast corner are small in units laid out alone (pos_mac +7.7 ps, lot_round and tx_build +8.8 ps). | Port delays are relative to an ideal clock, so the figures hold for each unit alone, not for the whole design. |
 | The register file macros are covered on M4 before routing, and the final DRC checks against that cover. | The macros' abstracts leave a strip of M4 beside the pins that the router could not use cleanly. |
 | The 1R1W arrays are still tiled on 128 x 64 register files, so the 1,024 x 16 order queue uses a quarter of each of its eight tiles. | Area only. Every unit routes. |
-| An order queue rebuild takes at least 1,024 cycles and moves only in cycles without a decision, so continuous decisions stretch it. An underlying queued for the first time during the sweep may start ahead of the re-queued ones. | The sweep walks the queued flags one underlying a cycle, to avoid searching them in one cycle. |
+| An order queue rebuild takes at least 1,024 cycles and pauses in each cycle in which a decision queues an underlying below the sweep point, up to 2,048 cycles plus one for each underlying that leaves the head meanwhile. An underlying queued for the first time during the sweep may start ahead of the re-queued ones. | The sweep walks the queued flags one underlying a cycle, to avoid searching them in one cycle, and the queue has one write port. |
