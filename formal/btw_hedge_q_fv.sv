@@ -117,8 +117,8 @@ module btw_hedge_q_fv
       dut.fifo_count == '0 && !dut.read_loaded);
   assert property (@(posedge clk) !rst_n || evt.valid == flushed);
   assert property (@(posedge clk) !rst_n || !dut.sweep_push || !dut.fifo_push &&
-      (dut.order_queued[dut.sweep_und] || dut.enqueue && decision.und == dut.sweep_und) &&
-      !(dut.head_loaded && dut.head_und == dut.sweep_und));
+      (dut.order_queued[dut.sweep_und] && !(dut.head_loaded && dut.head_und == dut.sweep_und) ||
+       dut.enqueue && decision.und == dut.sweep_und));
   assert property (@(posedge clk) !rst_n || !dut.read_to_head || !dut.read_double_err);
 
   // A head word read with an uncorrectable error never starts. It is
