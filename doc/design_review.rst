@@ -328,3 +328,27 @@ account.
      - window checker (no token pushed into a full queue);
        ``unit-seq_win`` (longest hold 8 cycles); ``make model`` (the
        parking model's queue bound)
+   * - 30
+     - In the slim build, a decision that reaches the queue after a kill, or
+       a fill while disarmed, queues an order. A later ``POS_WRITE`` to zero
+       and the evaluation of ``ARM`` are ignored because the underlying is
+       queued, and after ``ARM`` the old quantity is sent on a zero position
+       and then corrected.
+     - high
+     - In the slim build, decisions that reach the queue while the engine is
+       disarmed are discarded, so the queue is empty at ``ARM`` and its
+       evaluations decide every underlying afresh.
+     - order queue checker (nothing queued while disarmed); ``unit-orders``
+       (slim model); ``make formal`` (order queue proof, ``slim`` task)
+   * - 31
+     - The queue rebuild swept only in cycles without a decision, and a
+       stream of ``ARM`` evaluations can leave almost none, so the rebuild and
+       every underlying still to be swept could wait without bound.
+     - medium
+     - The sweep pauses only in a cycle whose decision pushes an underlying
+       below the sweep point, and a decision that queues the underlying at
+       the sweep point is taken into the sweep's write. A rebuild ends within
+       2,048 cycles plus one for each underlying that leaves the head
+       meanwhile.
+     - order queue checker (pause rule and rebuild bound); ``unit-orders``
+       (underlyings queued below, at and above the sweep)
