@@ -750,6 +750,11 @@ An undo or an abort on that underlying voids the unstarted order, and when its
 turn comes an evaluation is issued instead of a start (as a start op with no
 units, which no host command waits for).
 
+A decision that reaches the queue while the engine is disarmed is discarded,
+so nothing is queued from reset or a kill until the next ``ARM``. The
+evaluations of ``ARM`` then decide every underlying afresh, and no order is
+built from a position as it stood while the engine was disarmed.
+
 Kill and arm
 ~~~~~~~~~~~~
 
@@ -768,8 +773,11 @@ cycle is aborted with its next beat. No other order starts until the next ``ARM`
 In the default build, the decisions of ops issued before the kill that reach
 the order queue after it are taken like any other decision. The order that
 such a decision queues waits for the next ``ARM``, and every later decision for
-its underlying replaces it. A decision that reaches the queue in the cycle of
-the kill is discarded.
+its underlying replaces it. In the slim build these decisions are discarded
+until the next ``ARM`` has armed the engine. A decision that reaches the queue
+in the cycle of the kill is discarded in both builds. One that reaches it after
+the next ``ARM`` has armed the engine is taken in both builds, even when its op
+was issued before the kill.
 
 ``ARM`` is queued like other commands. When executed it arms the engine and
 then evaluates every underlying, 0 to 1,023, as host ops. It completes when
@@ -794,11 +802,15 @@ An uncorrectable word in the queue of underlyings is counted
 rebuilt. The underlying at its head keeps its place, and every other
 underlying with an unstarted order (in the slim build also one with a voided
 order) is queued again behind it in ascending index order. The rebuild sweeps
-the 1,024 underlyings in index order, one in each cycle without a decision,
-so it takes at least 1,024 cycles. An underlying that is queued for the first
-time while the sweep runs may start before or after those that are queued
-again, and a further uncorrectable word during the sweep starts the rebuild
-over. A kill ends the rebuild, since it drops every unstarted order.
+the 1,024 underlyings in index order, one in each cycle except those in which
+a decision queues an underlying below the sweep point. Such a decision queues
+an underlying that was not queued, so the rebuild ends within 2,048 cycles
+plus one cycle for each underlying that leaves the head of the queue while it
+runs, and within 1,024 cycles when no decision queues an underlying below the
+sweep point. An underlying that is queued for the first time while the sweep
+runs may start before or after those that are queued again, and a further
+uncorrectable word during the sweep starts the rebuild over. A kill ends the
+rebuild, since it drops every unstarted order.
 
 Order messages
 --------------

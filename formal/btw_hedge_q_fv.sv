@@ -3,20 +3,20 @@ module btw_hedge_q_fv
 #(
     parameter bit Coalesce = 1'b1
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    dec_valid,
-    input btw_decision_t           decision,
-    input logic                    inflight_busy,
-    input logic                    busy,
-    input logic                    done,
-    input logic                    done_commit,
-    input logic                    gap_inhibit,
-    input logic                    host_inhibit,
-    input logic                    kill,
-    input logic                    arm,
-    input logic                    clordid_write,
-    input logic [ClOrdIdWidth-1:0] clordid_value
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             dec_valid,
+    input btw_decision_t                    decision,
+    input logic                             inflight_busy,
+    input logic                             busy,
+    input logic                             done,
+    input logic                             done_commit,
+    input logic                             gap_inhibit,
+    input logic                             host_inhibit,
+    input logic                             kill,
+    input logic                             arm,
+    input logic                             clordid_write,
+    input logic          [ClOrdIdWidth-1:0] clordid_value
 );
 
   btw_dec_if dec ();
@@ -104,7 +104,8 @@ module btw_hedge_q_fv
 
   // An uncorrectable queue word empties the FIFO, starts the sweep at
   // underlying 0 and raises the event. The sweep queues only queued
-  // underlyings outside the head, in cycles without a decision.
+  // underlyings outside the head, or the one a decision queues at the sweep
+  // point, in cycles whose decision does not push.
   logic flushed;
 
   always_ff @(posedge clk) begin
@@ -115,8 +116,9 @@ module btw_hedge_q_fv
   assert property (@(posedge clk) !rst_n || !flushed || dut.rebuild && dut.sweep_und == '0 &&
       dut.fifo_count == '0 && !dut.read_loaded);
   assert property (@(posedge clk) !rst_n || evt.valid == flushed);
-  assert property (@(posedge clk) !rst_n || !dut.sweep_push || !dec_valid && !dut.fifo_push &&
-      dut.order_queued[dut.sweep_und] && !(dut.head_loaded && dut.head_und == dut.sweep_und));
+  assert property (@(posedge clk) !rst_n || !dut.sweep_push || !dut.fifo_push &&
+      (dut.order_queued[dut.sweep_und] && !(dut.head_loaded && dut.head_und == dut.sweep_und) ||
+       dut.enqueue && decision.und == dut.sweep_und));
   assert property (@(posedge clk) !rst_n || !dut.read_to_head || !dut.read_double_err);
 
   // A head word read with an uncorrectable error never starts. It is
@@ -132,8 +134,12 @@ module btw_hedge_q_fv
 
   assert property (@(posedge clk) !rst_n || !head_corrupt || dut.head_loaded);
   assert property (@(posedge clk) !rst_n || !head_corrupt || !dut.order_valid[dut.head_und]);
-  assert property (@(posedge clk) !rst_n || !head_corrupt || !dut.head_start ||
-      dut.start_from_dec);
+  assert property (@(posedge clk) !rst_n || !head_corrupt || !dut.head_start || dut.start_from_dec);
+
+  // in the slim build nothing is queued while disarmed
+  if (!Coalesce) begin : g_slim
+    assert property (@(posedge clk) !rst_n || armed || dut.order_queued == '0);
+  end
 
   // reachability
   logic [1:0] commits;

@@ -223,6 +223,7 @@ module btw_orders_tb;
   int cov_stale;
   int cov_wait_discard;
   int cov_held;
+  int cov_disarmed;
   int cov_void;
   int cov_eval;
   int cov_bypass_exact;
@@ -238,6 +239,8 @@ module btw_orders_tb;
   int corr_seen;
   int uncorr_seen;
   int rebuild_seen;
+  int rebuild_at;
+  int rebuild_pauses;
   int starts_seen[NumUnderlyings];
   int evals_seen[NumUnderlyings];
 
@@ -440,6 +443,8 @@ module btw_orders_tb;
         cov_withdraw++;
         if (fifo[0] == und) pop_front(cycle, 1'b0);
       end
+    end else if (!m_armed) begin
+      cov_disarmed++;
     end else begin
       held = q_queued[und] || (hold_active && int'(msg_order.und) == und);
       if (held) begin
@@ -591,6 +596,8 @@ module btw_orders_tb;
     if (eval_seen) evals_seen[int'(hop_start.op.und)]++;
     if (evt_queue.valid) begin
       rebuild_seen++;
+      rebuild_at = cycle;
+      rebuild_pauses = 0;
       check(
           evt_queue.event_data.w0 == {8'(EVT_QUEUE_REBUILD), 24'h0} &&
                 evt_queue.event_data.w1 == '0 && evt_queue.event_data.w2 == '0 &&
@@ -937,7 +944,8 @@ module btw_orders_tb;
     return -1;
   endfunction
 
-  // queue the round's underlyings with the engine disarmed
+  // queue the round's underlyings with the engine armed and the host inhibit
+  // holding the starts
   task automatic queue_round(input int unds[EccRound]);
     p_arm = 0;
     p_kill = 0;
@@ -951,8 +959,18 @@ module btw_orders_tb;
     reconfigure();
     traffic = 1'b0;
     drive_gap = 1'b0;
-    drive_host = 1'b0;
+    drive_host = 1'b1;
     run_cycles(40);
+
+    @(negedge clk);
+    check_outputs();
+    drive_inputs();
+    drive_arm = 1'b1;
+    arm = 1'b1;
+    model_step();
+    cycle++;
+    run_cycles(2);
+
     for (int i = 0; i < EccRound; i++) begin
       starts_seen[unds[i]] = 0;
       evals_seen[unds[i]]  = 0;
@@ -977,6 +995,7 @@ module btw_orders_tb;
   task automatic drain_round();
     ecc_slack = 1 << 20;
     traffic = 1'b1;
+    drive_host = 1'b0;
     p_order = 0;
     p_arm = 100;
     for (int i = 0; i < 60 && fifo.size() != 0; i++) run_cycles(100);
@@ -1020,11 +1039,42 @@ module btw_orders_tb;
           "%s: %0d rebuild events, expected %0d", what, rebuild_seen - rebuild_before, rebuilds));
   endtask
 
-  // Damage queued words with the engine disarmed, then let them go. The head
-  // and the read stage hold the first two underlyings, so only words from
-  // position 2 on are still in the RAM.
+  // Queue a new underlying while the sweep runs, at the sweep point when und
+  // is negative. A push below the sweep holds it for one cycle, and every
+  // re-queued underlying at or above the sweep is still to come.
+  task automatic queue_in_rebuild(input int und_in, output int und);
+    int sweep;
+    int place;
+    @(negedge clk);
+    check_outputs();
+    drive_inputs();
+    sweep = cycle - rebuild_at - rebuild_pauses;
+    und = und_in < 0 ? sweep : und_in;
+    starts_seen[und] = 0;
+    evals_seen[und] = 0;
+    drive_dec_valid = 1'b1;
+    drive_decision = random_decision(OP_FILL, und);
+    drive_decision.order = 1'b1;
+    drive_decision.start_count = StartCountWidth'(m_count);
+    dec.valid = 1'b1;
+    dec.decision = drive_decision;
+    model_step();
+    cycle++;
+    if (und < sweep) rebuild_pauses++;
+    check(fifo.size() != 0 && fifo[fifo.size()-1] == und, $sformatf(
+          "underlying %0d not queued during the rebuild", und));
+    void'(fifo.pop_back());
+    place = fifo.size();
+    for (int i = fifo.size() - 1; i >= 1; i--) if (fifo[i] >= max2(und, sweep)) place = i;
+    fifo.insert(place, und);
+  endtask
+
+  // Damage queued words while the host inhibit holds the starts, then let
+  // them go. The head and the read stage hold the first two underlyings, so
+  // only words from position 2 on are still in the RAM.
   task automatic ecc_test();
     int unds[EccRound];
+    int added[3];
     int hits;
     int corr_before;
     int uncorr_before;
@@ -1066,14 +1116,20 @@ module btw_orders_tb;
     requeue_from(4);
     ecc_slack = 1 << 20;
     traffic = 1'b1;
+    drive_host = 1'b0;
     p_order = 0;
     p_arm = 100;
     for (int i = 0; i < 2000 && rebuild_seen == rebuild_before; i++) run_cycles(1);
     check(rebuild_seen == rebuild_before + 1, "no rebuild after the high double-bit flip");
 
-    // hold the starts while the sweep passes underlying 260, then damage its new word
+    // hold the starts while the sweep passes underlying 260, queue new ones
+    // below, at and above the sweep, then damage the new word of 260
     drive_host = 1'b1;
-    run_cycles(600);
+    run_cycles(150);
+    queue_in_rebuild(10, added[0]);
+    queue_in_rebuild(-1, added[1]);
+    queue_in_rebuild(900, added[2]);
+    run_cycles(447);
     position = fifo_position(260);
     check(position >= 3, $sformatf("underlying 260 at queue position %0d", position));
     if (position >= 3) begin
@@ -1084,6 +1140,13 @@ module btw_orders_tb;
     drive_host = 1'b0;
     drain_round();
     check_round(unds, -1);
+    foreach (added[i])
+      check(starts_seen[added[i]] == 1 && evals_seen[added[i]] == 0, $sformatf(
+            "underlying %0d queued during the rebuild: %0d starts, %0d evaluations",
+            added[i],
+            starts_seen[added[i]],
+            evals_seen[added[i]]
+            ));
     check_counts(0, 2, 2, corr_before, uncorr_before, rebuild_before, "second round");
 
     @(negedge clk);
@@ -1178,7 +1241,7 @@ module btw_orders_tb;
     // cases the run must have reached
     check(
         Coalesce ? cov_replace != 0 && cov_withdraw != 0 : cov_held != 0 && cov_void != 0 &&
-              cov_eval != 0,
+              cov_eval != 0 && cov_disarmed != 0,
         "queue cases not reached");
     check(cov_stale != 0, "no stale decision discarded");
     check(cov_wait_discard != 0, "no decision discarded while waiting for an abort");
@@ -1194,8 +1257,10 @@ module btw_orders_tb;
     for (int length = 9; length <= TplBytes; length++)
     check(cov_length[length], $sformatf("no message of length %0d committed", length));
 
-    $display("coverage: replace %0d withdraw %0d held %0d void %0d eval %0d stale %0d wait %0d",
-             cov_replace, cov_withdraw, cov_held, cov_void, cov_eval, cov_stale, cov_wait_discard);
+    $display(
+        "coverage: replace %0d withdraw %0d held %0d void %0d eval %0d disarmed %0d stale %0d wait %0d",
+        cov_replace, cov_withdraw, cov_held, cov_void, cov_eval, cov_disarmed, cov_stale,
+        cov_wait_discard);
     $display(
         "coverage: bypass %0d head %0d commit %0d abort dep %0d kill %0d kill-last %0d hold %0d",
         cov_bypass_exact, cov_head_exact, cov_commit, cov_abort_dep, cov_abort_kill, cov_kill_last,
