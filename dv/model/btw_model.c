@@ -174,6 +174,7 @@ static struct {
   int opt_index_lost;
   int msg_in_flight;
   int killed_in_flight;
+  long long kill_cycle;
 
   /* tables */
   option_t opt[NUM_OPTIONS];
@@ -948,7 +949,9 @@ void btw_model_msg_start(void) {
   memcpy(m.snap_pos, m.pos, sizeof m.pos);
   memcpy(m.snap_lot, m.lot, sizeof m.lot);
   m.msg_in_flight = 1;
-  m.killed_in_flight = 0;
+  /* a first beat in the cycle after a kill belongs to an order that started no later than
+     the kill, so the kill aborts it */
+  m.killed_in_flight = m.kill_cycle >= 0 && m.kill_cycle >= m.now - 1;
 }
 
 int btw_model_msg_decide(int und, int *sell, int *lots, long long *qty) {
@@ -1199,6 +1202,7 @@ static void execute(uint32_t op) {
       break;
     case BTW_OP_KILL:
       m.armed = 0;
+      m.kill_cycle = m.now;
       if (m.msg_in_flight) m.killed_in_flight = 1;
       break;
     default:
@@ -1355,6 +1359,7 @@ int btw_model_reg_read(int addr_in, int *data) {
 
 void btw_model_reset(int line_b_enable, int coalesce) {
   memset(&m, 0, sizeof m);
+  m.kill_cycle = -1;
   m.line_b = line_b_enable != 0;
   m.coalesce = coalesce != 0;
 }

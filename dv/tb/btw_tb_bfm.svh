@@ -46,7 +46,8 @@ class btw_tb_merge;
       pending.delete(best);
     end
     btw_model_tick(now);
-    if (btw_model_inhibit()) env.inhibit_seen = now;
+    // the latency figure holds only while the engine is armed and no inhibit is asserted
+    if (btw_model_inhibit() || !btw_model_armed()) env.inhibit_seen = now;
   endfunction
 
   task run();

@@ -179,7 +179,8 @@ class btw_tb_env;
     int expected;
     int resp;
     for (int i = 0; i < count; i++) reg_write(BTW_CMD_ARG0 + 4 * i, args[i]);
-    reg_write(BTW_CMD_OP, op);
+    if (op == BTW_OP_KILL) kill_doorbell();
+    else reg_write(BTW_CMD_OP, op);
     void'(btw_model_reg_read(BTW_CMD_DONE, expected));
     target = btw_tb_uint_t'(expected);
     for (int i = 0; i < 5000; i++) begin
@@ -196,6 +197,28 @@ class btw_tb_env;
       BTW_OP_POS_READ: for (int i = 0; i < 5; i++) reg_check(BTW_RESULT0 + 4 * i);
       default: ;
     endcase
+  endtask
+
+  // A kill takes effect when its doorbell write is accepted, a cycle or more ahead of the
+  // write response, so the model is told at the falling edge after that handshake.
+  task kill_doorbell();
+    int resp;
+    int expected;
+    fork
+      host.write(BTW_CMD_OP, BTW_OP_KILL, resp);
+      begin
+        bit address_done = 1'b0;
+        bit data_done = 1'b0;
+        while (!(address_done && data_done)) begin
+          @(posedge ctl.clk);
+          if (host.vif.awvalid === 1'b1 && host.vif.awready === 1'b1) address_done = 1'b1;
+          if (host.vif.wvalid === 1'b1 && host.vif.wready === 1'b1) data_done = 1'b1;
+        end
+        @(negedge ctl.clk);
+        expected = btw_model_reg_write(BTW_CMD_OP, BTW_OP_KILL);
+      end
+    join
+    check(resp == expected, $sformatf("kill doorbell: bresp %0d, expected %0d", resp, expected));
   endtask
 
   task opt_write(int opt, int und, int hedge_units, bit valid = 1'b1);
