@@ -1,4 +1,9 @@
 class btw_tb_rule_tests extends btw_tb_feed_tests;
+  localparam int CmdQueueDepth = 8;
+  localparam int KillSweepSpan = 40;
+  // a doorbell takes at most 2 cycles of lead and its response, far below an arm's sweep
+  localparam int KillAnswer = 10;
+
   function new(btw_tb_env env, string cases);
     super.new(env, cases);
   endfunction
@@ -442,6 +447,98 @@ class btw_tb_rule_tests extends btw_tb_feed_tests;
     raw_command(BTW_OP_POS_WRITE, 9);
   endtask
 
+  // a kill swept from before an order starts to after its message commits; the fill is
+  // hedged exactly once, by that message or by the one that the next arm sends
+
+  task test_kill_sweep();
+    longint unsigned seq = 12000;
+    int unsigned args[8] = '{default: 0};
+    int result;
+    int before_start = 0;
+    int aborted = 0;
+    int committed_first = 0;
+    setup_long_message();
+    env.session_enable(0, seq);
+    env.arm();
+    env.exact = 1;
+
+    for (int pass = 0; pass < 2; pass++) begin
+      env.tcp.ready_percent = pass ? 50 : 100;
+      for (int delay = 0; delay <= KillSweepSpan; delay++) begin
+        int commits = env.commits;
+        int aborts = env.aborts;
+        int sent = env.mac[0].sent;
+        env.send(0, single(0, seq++, 7, 0, 10));
+        while (env.mac[0].sent == sent) @(posedge env.ctl.clk);
+        repeat (delay) @(posedge env.ctl.clk);
+        env.command(BTW_OP_KILL, args, 0, result);
+        env.wait_quiet();
+        env.check_state();
+        if (env.commits > commits) committed_first++;
+        else if (env.aborts > aborts) aborted++;
+        else before_start++;
+        env.check(env.aborts - aborts <= 1 && env.commits - commits <= 1, $sformatf(
+                  "kill %0d cycles after the frame: %0d commits and %0d aborts before the arm",
+                  delay,
+                  env.commits - commits,
+                  env.aborts - aborts
+                  ));
+
+        env.arm();
+        env.wait_quiet();
+        env.check_state();
+        env.check(env.commits - commits == 1, $sformatf(
+                  "kill %0d cycles after the frame (tready %0d%%): %0d hedges committed, expected 1",
+                  delay,
+                  env.tcp.ready_percent,
+                  env.commits - commits
+                  ));
+      end
+    end
+    $display("kill_sweep: %0d kills before the start, %0d aborted messages, %0d after the commit",
+             before_start, aborted, committed_first);
+    env.check(before_start > 0 && aborted > 0 && committed_first > 0, $sformatf(
+              "kills fell before the start (%0d), on the message (%0d) and after it (%0d)",
+              before_start,
+              aborted,
+              committed_first
+              ));
+
+    // the kill is answered at once while an arm sweeps and the queue behind it is full
+    begin
+      int unsigned pending;
+      int unsigned status;
+      int resp;
+      longint asked;
+      env.reg_write(BTW_CMD_OP, BTW_OP_ARM);
+      env.reg_write(BTW_CMD_ARG0, 3);
+      for (int i = 1; i < CmdQueueDepth; i++) env.reg_write(BTW_CMD_OP, BTW_OP_POS_READ);
+      env.host.read(BTW_CMD_PENDING, pending, resp);
+      env.host.read(BTW_STATUS, status, resp);
+      env.check(pending == CmdQueueDepth && status[7], $sformatf(
+                "queue full behind the arm: %0d pending, cmdq_full %0d", pending, status[7]));
+      asked = env.ctl.cycle;
+      env.kill_doorbell();
+      env.check(env.ctl.cycle - asked <= KillAnswer, $sformatf(
+                "kill answered %0d cycles after its doorbell with the queue full, limit %0d",
+                env.ctl.cycle - asked,
+                KillAnswer
+                ));
+      for (int i = 0; i < 1000 && pending != 0; i++) env.host.read(BTW_CMD_PENDING, pending, resp);
+      env.check(pending == 0, "commands behind the kill complete");
+      env.reg_check(BTW_CMD_DONE);
+      env.reg_check(BTW_CMD_RESULT);
+      for (int i = 0; i < 5; i++) env.reg_check(BTW_RESULT0 + 4 * i);
+      env.wait_quiet();
+      env.check_state();
+      env.send(0, single(0, seq++, 7, 1, 10));
+      env.wait_quiet();
+      env.arm();
+      env.wait_quiet();
+      env.check_state();
+    end
+  endtask
+
   virtual task run(string name);
     case (name)
       "last_beat": test_last_beat();
@@ -451,6 +548,7 @@ class btw_tb_rule_tests extends btw_tb_feed_tests;
       "reset_one": test_reset_one();
       "kill_last": test_kill_last();
       "opt_race": test_opt_race();
+      "kill_sweep": test_kill_sweep();
       default: super.run(name);
     endcase
   endtask
