@@ -3,6 +3,9 @@ class btw_tb_rule_tests extends btw_tb_feed_tests;
   localparam int KillSweepSpan = 40;
   // a doorbell takes at most 2 cycles of lead and its response, far below an arm's sweep
   localparam int KillAnswer = 10;
+  // the pause falls after the frame's fourth record
+  localparam int SessionPauseBeat = 21;
+  localparam int SessionPause = 400;
 
   function new(btw_tb_env env, string cases);
     super.new(env, cases);
@@ -539,6 +542,111 @@ class btw_tb_rule_tests extends btw_tb_feed_tests;
     end
   endtask
 
+  // session commands while a line's frame is open: its fills keep their verdict in the
+  // positions, and the window judges the frame's later records against the new state
+
+  task session_op(int op, longint unsigned first = 0);
+    int unsigned args[8] = '{default: 0};
+    int result;
+    args[1] = first[31:0];
+    args[2] = first[63:32];
+    env.command(op, args, 3, result);
+  endtask
+
+  task wait_paused(int line, btw_tb_frame f);
+    while (env.mac[line].current != f || env.mac[line].beat != f.pause_at || !env.mac[line].started)
+      @(posedge env.ctl.clk);
+    repeat (20) @(posedge env.ctl.clk);
+  endtask
+
+  // the records of one frame come faster than a decision, so messages are checked as
+  // decisions on a recent position rather than on the position at their first beat
+  task test_session_open();
+    longint unsigned seq = 13000;
+    setup(0);
+    directed_tables();
+    env.session_enable(0, seq);
+    env.arm();
+
+    // 0 resync above the frame, 1 resync inside it, 2 disable, 3 enable of the live session
+    // inside it; the first two frames fail
+    for (int round = 0; round < 4; round++) begin
+      int aborts = env.aborts;
+      int commits = env.commits;
+      btw_tb_frame f = records_frame(0, seq, 8, 7, 0, 10);
+      f.pause_at = SessionPauseBeat;
+      f.pause_cycles = SessionPause;
+      f.mac_error = round < 2;
+      env.send(0, f);
+      wait_paused(0, f);
+      env.check(env.tcp.open != null, $sformatf(
+                "round %0d: the hedge of the first fills is on the egress before the command", round
+                ));
+      case (round)
+        0: session_op(BTW_OP_SESSION_RESYNC, seq + 100);
+        1: session_op(BTW_OP_SESSION_RESYNC, seq + 2);
+        2: session_op(BTW_OP_SESSION_DISABLE);
+        default: session_op(BTW_OP_SESSION_ENABLE, seq + 6);
+      endcase
+      env.reg_check(BTW_SESSION_STATE);
+      env.reg_check(BTW_COUNTER0 + 4 * BTW_CNT_WIN_ACCEPTED);
+      env.wait_quiet();
+      env.check_state();
+      if (round < 2)
+        env.check(env.aborts > aborts && env.commits == commits, $sformatf(
+                  "round %0d: the held hedge aborted by the failed frame (%0d aborts, %0d commits)",
+                  round,
+                  env.aborts - aborts,
+                  env.commits - commits
+                  ));
+      else
+        env.check(env.commits > commits && env.aborts == aborts, $sformatf(
+                  "round %0d: the held hedge committed (%0d commits, %0d aborts)",
+                  round,
+                  env.commits - commits,
+                  env.aborts - aborts
+                  ));
+      seq += 200;
+      env.session_enable(0, seq);
+      env.wait_quiet();
+      env.check_state();
+    end
+
+    // a resync drops line B's parked copies, so line A's failed frame replays nothing and
+    // its numbers are taken again from the next copy
+    if (env.line_b) begin
+      int unsigned parked;
+      int unsigned replayed;
+      int unsigned parked_after;
+      int unsigned replayed_after;
+      btw_tb_frame a = records_frame(0, seq, 8, 9, 1, 20);
+      btw_tb_frame a_next = a.copy();
+      counter_read(BTW_CNT_WIN_PARKED, parked);
+      counter_read(BTW_CNT_WIN_REPLAYED, replayed);
+      a.pause_at = last_beat(a);
+      a.pause_cycles = SessionPause;
+      a.mac_error = 1'b1;
+      env.send(0, a);
+      wait_paused(0, a);
+      env.send(1, records_frame(1, seq, 8, 9, 1, 20));
+      while (!env.mac[1].idle()) @(posedge env.ctl.clk);
+      repeat (20) @(posedge env.ctl.clk);
+      session_op(BTW_OP_SESSION_RESYNC, seq);
+      env.wait_quiet();
+      env.check_state();
+      counter_read(BTW_CNT_WIN_PARKED, parked_after);
+      counter_read(BTW_CNT_WIN_REPLAYED, replayed_after);
+      env.check(parked_after - parked == 8 && replayed_after == replayed, $sformatf(
+                "line B's copies parked (%0d) and none replayed after the resync (%0d)",
+                parked_after - parked,
+                replayed_after - replayed
+                ));
+      env.send(0, a_next);
+      env.wait_quiet();
+      env.check_state();
+    end
+  endtask
+
   virtual task run(string name);
     case (name)
       "last_beat": test_last_beat();
@@ -549,6 +657,7 @@ class btw_tb_rule_tests extends btw_tb_feed_tests;
       "kill_last": test_kill_last();
       "opt_race": test_opt_race();
       "kill_sweep": test_kill_sweep();
+      "session_open": test_session_open();
       default: super.run(name);
     endcase
   endtask
