@@ -27,10 +27,10 @@ TB_REGRESS_TESTS_default ?= id smoke rounding rollback random_a reset rx_faults 
 	late_fail both_fail dup_b backtoback stress bitflip last_beat freeze void reset_cut kill_last \
 	opt_race resume fail_long same_cycle wide_gap rollback_gap \
 	bitflip_queue bitflip_fifo bitflip_events load reset_one verdict_backlog \
-	kill_sweep session_open
+	kill_sweep session_open opt_writeback
 TB_REGRESS_TESTS_slim ?= id smoke rounding rollback random_a reset rx_faults kill evq \
 	late_fail backtoback stress bitflip last_beat freeze void reset_cut kill_last opt_race \
-	bitflip_queue bitflip_fifo bitflip_events load reset_one kill_sweep session_open
+	bitflip_queue bitflip_fifo bitflip_events load reset_one kill_sweep session_open opt_writeback
 TB_REGRESS_SEEDS ?= 1
 
 # the Verilator build folder names its parameters, LineBEnable-1_Coalesce-1

@@ -17,6 +17,11 @@ class btw_tb_suite extends btw_tb_load_tests;
   localparam int EventSlots = 64;
   localparam int QueueOption = 300;
   localparam int HoleOption = 299;
+  // options of the write-back race, and the units bit flipped
+  localparam int Race = 500;
+  localparam int Twin = 501;
+  localparam int Busy = 502;
+  localparam int RaceBit = 7;
 
   btw_tb_option_t  options[int];
   longint unsigned seq;
@@ -474,12 +479,99 @@ class btw_tb_suite extends btw_tb_load_tests;
     env.check_state();
   endtask
 
+  // a host write of an option whose corrected word waits for the table port: swept around
+  // the lookup, the entry always ends as the host wrote it
+
+  task test_opt_writeback();
+    int unsigned old_units = 32'h0002_4000;
+    int unsigned new_units = 32'hFFFD_8000;
+    int met_flip = 0;
+    int met_write = 0;
+
+    setup(0);
+    seq = 14000;
+    host_pick = new(env.rng.next64());
+    // underlying 9 has no lot entry, so no order follows
+    option(Twin, 9, new_units);
+    option(Busy, 9, 32'h0000_8000);
+    env.session_enable(0, seq);
+
+    for (int lead = -24; lead <= 8; lead++) begin
+      btw_tb_record_t records[$];
+      btw_tb_frame f;
+      int unsigned corrected;
+      int unsigned corrected_after;
+      int expected;
+      int model_step;
+      logic [OptWordTop:0] word;
+
+      option(Race, 9, old_units);
+      env.wait_quiet(50);
+      flip_option(Race, '{RaceBit});
+      counter_read(BTW_CNT_ECC_OPT_CORR, corrected);
+      void'(btw_model_reg_read(BTW_COUNTER0 + 4 * BTW_CNT_ECC_OPT_CORR, expected));
+      env.reg_write(BTW_CMD_ARG0, Race);
+      env.reg_write(BTW_CMD_ARG0 + 4, 32'h8000_0009);
+      env.reg_write(BTW_CMD_ARG0 + 8, new_units);
+
+      // the frame fails, so its fills leave no residual whichever entry they used
+      records.push_back('{opt: Race, side: 0, qty: 100});
+      for (int r = 1; r < 8; r++) records.push_back('{opt: Busy, side: r % 2, qty: 10 + r});
+      f = feed_frame(0, seq, records);
+      f.mac_error = 1'b1;
+      seq += records.size();
+      while (!env.mac[0].idle()) @(posedge env.ctl.clk);
+      f.idle_before = lead > 0 ? lead : 0;
+      env.send(0, f);
+      repeat (lead > 0 ? 0 : -lead) @(negedge env.ctl.clk);
+      write_direct(BTW_CMD_OP, BTW_OP_OPT_WRITE);
+      env.wait_quiet(100);
+
+      // the lookup met the flipped word or the host's entry; the order of the two is free
+      counter_read(BTW_CNT_ECC_OPT_CORR, corrected_after);
+      void'(btw_model_reg_read(BTW_COUNTER0 + 4 * BTW_CNT_ECC_OPT_CORR, model_step));
+      model_step -= expected;
+      env.check(corrected_after - corrected <= 1, $sformatf(
+                "host write %0d cycles from the frame: %0d corrections counted, at most 1",
+                lead,
+                corrected_after - corrected
+                ));
+      if (corrected_after - corrected == 1) met_flip++;
+      else met_write++;
+      btw_model_ecc_expect(BTW_CNT_ECC_OPT_CORR, int'(corrected_after - corrected) - model_step);
+      options[Race] = '{und: 9, hedge_units: new_units};
+      check_option_layout(Race);
+
+      word = env.mem.option_word(Race);
+      env.check(word == env.mem.option_word(Twin), $sformatf(
+                "host write %0d cycles from the frame: option stored as 0x%014x, the host's entry is 0x%014x",
+                lead,
+                word,
+                env.mem.option_word(
+                    Twin
+                )
+                ));
+      command1(BTW_OP_OPT_READ, Race);
+      env.send(0, single(0, seq++, Race, 0, 10));
+      env.wait_quiet();
+      env.check_state();
+    end
+    $display(
+        "opt_writeback: the lookup met the flipped word %0d times and the host's entry %0d times",
+        met_flip, met_write);
+    env.check(
+        met_flip > 0 && met_write > 0, $sformatf(
+        "the sweep put the host write on both sides of the lookup (%0d, %0d)", met_flip, met_write
+        ));
+  endtask
+
   virtual task run(string name);
     case (name)
       "bitflip": test_bitflip();
       "bitflip_queue": test_bitflip_queue();
       "bitflip_fifo": test_bitflip_fifo();
       "bitflip_events": test_bitflip_events();
+      "opt_writeback": test_opt_writeback();
       default: super.run(name);
     endcase
   endtask

@@ -149,6 +149,7 @@ package btw_tb_pkg;
   localparam int BTW_CNT_WIN_DUPLICATE = 33;
   localparam int BTW_CNT_WIN_PARKED = 34;
   localparam int BTW_CNT_WIN_REPLAYED = 35;
+  localparam int BTW_CNT_ECC_OPT_CORR = 48;
   localparam int BTW_CNT_ECC_POS_CORR = 50;
   localparam int BTW_CNT_ECC_LOT_UNCORR = 53;
   localparam int BTW_CNT_ECC_ORD_CORR = 54;
