@@ -35,7 +35,7 @@ end and compares them with the reference model.
        the gap timer, stale sessions, session commands
      - ``unit-seq_win``
      - ``gap``, ``resume``, ``wide_gap``, ``rollback_gap``, ``stale``,
-       ``backtoback``, ``stress``
+       ``backtoback``, ``stress``, ``session_open``
    * - Parking a copy pending on the other line, and its replay
      - ``unit-seq_win``
      - ``dup_b``, ``both_fail``, ``fail_long``, ``same_cycle``, ``random_ab``
@@ -46,7 +46,7 @@ end and compares them with the reference model.
    * - Option table with separately protected words, scrubber, host writes
        racing a lookup
      - ``unit-pos_mac``
-     - ``opt_race``, ``bitflip``
+     - ``opt_race``, ``bitflip``, ``opt_writeback``
    * - Position multiply, forwarding, overflow freezes, undo log and rollback
      - ``unit-pos_mac``
      - ``rollback``, ``freeze``, ``late_fail``
@@ -69,7 +69,8 @@ end and compares them with the reference model.
      - ``id``, ``evq``, ``freeze``
    * - Reset in mid-traffic, of one cycle or longer, kill and arm
      - ``unit-ctrl``
-     - ``reset``, ``reset_cut``, ``reset_one``, ``kill``, ``kill_last``
+     - ``reset``, ``reset_cut``, ``reset_one``, ``kill``, ``kill_last``,
+       ``kill_sweep``
 
 Cover points
 ------------
@@ -332,3 +333,27 @@ Top-level tests
        9-cycle distance of the tightest rounds and the model's parked and
        replayed counts, and compares positions, messages, counters and
        events with the reference model (default build).
+   * - ``kill_sweep``
+     - A one-record fill and a ``KILL`` 0 to 40 cycles after the frame's last
+       beat, with the egress always ready and then refusing half its cycles,
+       followed by an ``ARM``. The kill must land before the order starts, on
+       its message and after its commit at least once each, and the fill must
+       be hedged exactly once. A kill is then written with an ``ARM``
+       sweeping and seven ``POS_READ`` commands behind it, so the queue is
+       full, and must be answered within 10 cycles.
+   * - ``session_open``
+     - Line A's 8-record frame pauses for 400 cycles after its fourth record
+       while the host resyncs the session above the frame or inside it,
+       disables it, or enables it again. The held hedge of the first fills
+       must abort with a failed verdict and commit with a good one, and the
+       frame's later records, positions, counters and events are compared
+       with the reference model. In the default build a resync also drops
+       8 copies parked on line B, so the failed frame replays none.
+   * - ``opt_writeback``
+     - A single-bit error in an option's units word, met by the lookup of a
+       failing frame, while the host writes a new entry for that option with
+       its doorbell swept over 33 cycles around the lookup. The stored word
+       must equal that of an option written with the host's entry, and
+       ``OPT_READ`` and a later record must see the host's entry. The lookup
+       must count at most one correction, and the sweep must put the write
+       on both sides of it.
