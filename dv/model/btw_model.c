@@ -960,8 +960,10 @@ void btw_model_msg_start(void) {
   memcpy(m.snap_pos, m.pos, sizeof m.pos);
   memcpy(m.snap_lot, m.lot, sizeof m.lot);
   m.msg_in_flight = 1;
-  m.killed_in_flight = 0;
   m.msg_first = m.now;
+  /* a first beat in the cycle after a kill belongs to an order that started no later than
+     the kill, so the kill aborts it */
+  m.killed_in_flight = m.kill_cycle >= 0 && m.kill_cycle >= m.now - 1;
 }
 
 int btw_model_msg_decide(int und, int *sell, int *lots, long long *qty) {
@@ -1239,10 +1241,9 @@ static void execute(uint32_t op) {
       break;
     case BTW_OP_KILL:
       m.armed = 0;
-      if (m.msg_in_flight && !m.killed_in_flight) {
-        m.killed_in_flight = 1;
-        m.kill_cycle = m.now;
-      }
+      /* the first kill of a message in flight sets the time its abort reason is judged by */
+      if (!(m.msg_in_flight && m.killed_in_flight)) m.kill_cycle = m.now;
+      if (m.msg_in_flight) m.killed_in_flight = 1;
       break;
     default:
       result = BTW_CMD_RESULT_REJECTED;
@@ -1414,6 +1415,7 @@ int btw_model_reg_read(int addr_in, int *data) {
 
 void btw_model_reset(int line_b_enable, int coalesce) {
   memset(&m, 0, sizeof m);
+  m.kill_cycle = -1;
   m.line_b = line_b_enable != 0;
   m.coalesce = coalesce != 0;
 }

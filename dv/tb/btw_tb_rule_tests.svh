@@ -1,4 +1,12 @@
 class btw_tb_rule_tests extends btw_tb_feed_tests;
+  localparam int CmdQueueDepth = 8;
+  localparam int KillSweepSpan = 40;
+  // a doorbell takes at most 2 cycles of lead and its response, far below an arm's sweep
+  localparam int KillAnswer = 10;
+  // the pause falls after the frame's fourth record
+  localparam int SessionPauseBeat = 21;
+  localparam int SessionPause = 400;
+
   function new(btw_tb_env env, string cases);
     super.new(env, cases);
   endfunction
@@ -442,6 +450,203 @@ class btw_tb_rule_tests extends btw_tb_feed_tests;
     raw_command(BTW_OP_POS_WRITE, 9);
   endtask
 
+  // a kill swept from before an order starts to after its message commits; the fill is
+  // hedged exactly once, by that message or by the one that the next arm sends
+
+  task test_kill_sweep();
+    longint unsigned seq = 12000;
+    int unsigned args[8] = '{default: 0};
+    int result;
+    int before_start = 0;
+    int aborted = 0;
+    int committed_first = 0;
+    setup_long_message();
+    env.session_enable(0, seq);
+    env.arm();
+    env.exact = 1;
+
+    for (int pass = 0; pass < 2; pass++) begin
+      env.tcp.ready_percent = pass ? 50 : 100;
+      for (int delay = 0; delay <= KillSweepSpan; delay++) begin
+        int commits = env.commits;
+        int aborts = env.aborts;
+        int sent = env.mac[0].sent;
+        env.send(0, single(0, seq++, 7, 0, 10));
+        while (env.mac[0].sent == sent) @(posedge env.ctl.clk);
+        repeat (delay) @(posedge env.ctl.clk);
+        env.command(BTW_OP_KILL, args, 0, result);
+        env.wait_quiet();
+        env.check_state();
+        if (env.commits > commits) committed_first++;
+        else if (env.aborts > aborts) aborted++;
+        else before_start++;
+        env.check(env.aborts - aborts <= 1 && env.commits - commits <= 1, $sformatf(
+                  "kill %0d cycles after the frame: %0d commits and %0d aborts before the arm",
+                  delay,
+                  env.commits - commits,
+                  env.aborts - aborts
+                  ));
+
+        env.arm();
+        env.wait_quiet();
+        env.check_state();
+        env.check(env.commits - commits == 1, $sformatf(
+                  "kill %0d cycles after the frame (tready %0d%%): %0d hedges committed, expected 1",
+                  delay,
+                  env.tcp.ready_percent,
+                  env.commits - commits
+                  ));
+      end
+    end
+    $display("kill_sweep: %0d kills before the start, %0d aborted messages, %0d after the commit",
+             before_start, aborted, committed_first);
+    env.check(before_start > 0 && aborted > 0 && committed_first > 0, $sformatf(
+              "kills fell before the start (%0d), on the message (%0d) and after it (%0d)",
+              before_start,
+              aborted,
+              committed_first
+              ));
+
+    // the kill is answered at once while an arm sweeps and the queue behind it is full
+    begin
+      int unsigned pending;
+      int unsigned status;
+      int resp;
+      longint asked;
+      env.reg_write(BTW_CMD_OP, BTW_OP_ARM);
+      env.reg_write(BTW_CMD_ARG0, 3);
+      for (int i = 1; i < CmdQueueDepth; i++) env.reg_write(BTW_CMD_OP, BTW_OP_POS_READ);
+      env.host.read(BTW_CMD_PENDING, pending, resp);
+      env.host.read(BTW_STATUS, status, resp);
+      env.check(pending == CmdQueueDepth && status[7], $sformatf(
+                "queue full behind the arm: %0d pending, cmdq_full %0d", pending, status[7]));
+      asked = env.ctl.cycle;
+      env.kill_doorbell();
+      env.check(env.ctl.cycle - asked <= KillAnswer, $sformatf(
+                "kill answered %0d cycles after its doorbell with the queue full, limit %0d",
+                env.ctl.cycle - asked,
+                KillAnswer
+                ));
+      for (int i = 0; i < 1000 && pending != 0; i++) env.host.read(BTW_CMD_PENDING, pending, resp);
+      env.check(pending == 0, "commands behind the kill complete");
+      env.reg_check(BTW_CMD_DONE);
+      env.reg_check(BTW_CMD_RESULT);
+      for (int i = 0; i < 5; i++) env.reg_check(BTW_RESULT0 + 4 * i);
+      env.wait_quiet();
+      env.check_state();
+      env.send(0, single(0, seq++, 7, 1, 10));
+      env.wait_quiet();
+      env.arm();
+      env.wait_quiet();
+      env.check_state();
+    end
+  endtask
+
+  // session commands while a line's frame is open: its fills keep their verdict in the
+  // positions, and the window judges the frame's later records against the new state
+
+  task session_op(int op, longint unsigned first = 0);
+    int unsigned args[8] = '{default: 0};
+    int result;
+    args[1] = first[31:0];
+    args[2] = first[63:32];
+    env.command(op, args, 3, result);
+  endtask
+
+  task wait_paused(int line, btw_tb_frame f);
+    while (env.mac[line].current != f || env.mac[line].beat != f.pause_at || !env.mac[line].started)
+      @(posedge env.ctl.clk);
+    repeat (20) @(posedge env.ctl.clk);
+  endtask
+
+  // the records of one frame come faster than a decision, so messages are checked as
+  // decisions on a recent position rather than on the position at their first beat
+  task test_session_open();
+    longint unsigned seq = 13000;
+    setup(0);
+    directed_tables();
+    env.session_enable(0, seq);
+    env.arm();
+
+    // 0 resync above the frame, 1 resync inside it, 2 disable, 3 enable of the live session
+    // inside it; the first two frames fail
+    for (int round = 0; round < 4; round++) begin
+      int aborts = env.aborts;
+      int commits = env.commits;
+      btw_tb_frame f = records_frame(0, seq, 8, 7, 0, 10);
+      f.pause_at = SessionPauseBeat;
+      f.pause_cycles = SessionPause;
+      f.mac_error = round < 2;
+      env.send(0, f);
+      wait_paused(0, f);
+      env.check(env.tcp.open != null, $sformatf(
+                "round %0d: the hedge of the first fills is on the egress before the command", round
+                ));
+      case (round)
+        0: session_op(BTW_OP_SESSION_RESYNC, seq + 100);
+        1: session_op(BTW_OP_SESSION_RESYNC, seq + 2);
+        2: session_op(BTW_OP_SESSION_DISABLE);
+        default: session_op(BTW_OP_SESSION_ENABLE, seq + 6);
+      endcase
+      env.reg_check(BTW_SESSION_STATE);
+      env.reg_check(BTW_COUNTER0 + 4 * BTW_CNT_WIN_ACCEPTED);
+      env.wait_quiet();
+      env.check_state();
+      if (round < 2)
+        env.check(env.aborts > aborts && env.commits == commits, $sformatf(
+                  "round %0d: the held hedge aborted by the failed frame (%0d aborts, %0d commits)",
+                  round,
+                  env.aborts - aborts,
+                  env.commits - commits
+                  ));
+      else
+        env.check(env.commits > commits && env.aborts == aborts, $sformatf(
+                  "round %0d: the held hedge committed (%0d commits, %0d aborts)",
+                  round,
+                  env.commits - commits,
+                  env.aborts - aborts
+                  ));
+      seq += 200;
+      env.session_enable(0, seq);
+      env.wait_quiet();
+      env.check_state();
+    end
+
+    // a resync drops line B's parked copies, so line A's failed frame replays nothing and
+    // its numbers are taken again from the next copy
+    if (env.line_b) begin
+      int unsigned parked;
+      int unsigned replayed;
+      int unsigned parked_after;
+      int unsigned replayed_after;
+      btw_tb_frame a = records_frame(0, seq, 8, 9, 1, 20);
+      btw_tb_frame a_next = a.copy();
+      counter_read(BTW_CNT_WIN_PARKED, parked);
+      counter_read(BTW_CNT_WIN_REPLAYED, replayed);
+      a.pause_at = last_beat(a);
+      a.pause_cycles = SessionPause;
+      a.mac_error = 1'b1;
+      env.send(0, a);
+      wait_paused(0, a);
+      env.send(1, records_frame(1, seq, 8, 9, 1, 20));
+      while (!env.mac[1].idle()) @(posedge env.ctl.clk);
+      repeat (20) @(posedge env.ctl.clk);
+      session_op(BTW_OP_SESSION_RESYNC, seq);
+      env.wait_quiet();
+      env.check_state();
+      counter_read(BTW_CNT_WIN_PARKED, parked_after);
+      counter_read(BTW_CNT_WIN_REPLAYED, replayed_after);
+      env.check(parked_after - parked == 8 && replayed_after == replayed, $sformatf(
+                "line B's copies parked (%0d) and none replayed after the resync (%0d)",
+                parked_after - parked,
+                replayed_after - replayed
+                ));
+      env.send(0, a_next);
+      env.wait_quiet();
+      env.check_state();
+    end
+  endtask
+
   virtual task run(string name);
     case (name)
       "last_beat": test_last_beat();
@@ -451,6 +656,8 @@ class btw_tb_rule_tests extends btw_tb_feed_tests;
       "reset_one": test_reset_one();
       "kill_last": test_kill_last();
       "opt_race": test_opt_race();
+      "kill_sweep": test_kill_sweep();
+      "session_open": test_session_open();
       default: super.run(name);
     endcase
   endtask
