@@ -91,7 +91,7 @@ run by its ``make`` target. The checkers named here are the bound checkers in
      - A second reciprocal path for the cap runs in parallel, and candidate
        quantities are formed alongside.
      - ``unit-lot_round``; the latency maximum printed by the top-level
-       tests (18 cycles); ``make synth`` (timing at the slow corner)
+       tests (at most 19 cycles); ``make synth`` (timing at the slow corner)
    * - 9
      - The residual add followed by the in-flight subtraction, and the
        negation, band compare and saturation in series, exceed 2.56 ns.

@@ -855,8 +855,7 @@ Latency
 Cycle 0 is the MAC beat that completes a record's quantity. When the engine is
 armed, no inhibit is asserted, no other message is on the egress from cycle 0
 until the hedge's first beat, and no other order is queued, the first beat of
-the hedge message has ``tvalid`` at most 20 cycles after cycle 0. The design
-reaches it in 18.
+the hedge message has ``tvalid`` at most 20 cycles after cycle 0.
 
 Host port
 ---------
