@@ -339,7 +339,8 @@ account.
        disarmed are discarded, so the queue is empty at ``ARM`` and its
        evaluations decide every underlying afresh.
      - order queue checker (nothing queued while disarmed); ``unit-orders``
-       (slim model); ``make formal`` (order queue proof, ``slim`` task)
+       (slim model); ``make formal`` (order queue proof, ``slim`` task);
+       ``kill_late`` and ``fill_disarmed`` (both builds)
    * - 31
      - The queue rebuild swept only in cycles without a decision, and a
        stream of ``ARM`` evaluations can leave almost none, so the rebuild and
@@ -352,3 +353,24 @@ account.
        meanwhile.
      - order queue checker (pause rule and rebuild bound); ``unit-orders``
        (underlyings queued below, at and above the sweep)
+   * - 32
+     - Eight replays of an option whose index word is uncorrectable reach the
+       positions in consecutive cycles, each with two events. The 8-event
+       position buffer refused one, and the event was lost with no status.
+     - high
+     - The buffer holds 16 events. An event it cannot take is carried to the
+       host port and sets ``STATUS.evq_overflow``, as a full event queue
+       does.
+     - position checker (a refusal always shows as an overflow);
+       ``unit-pos_mac`` (bursts of 8 and 20 index losses); ``unit-ctrl``;
+       ``index_burst``
+   * - 33
+     - The per-unit event FIFOs in front of the event queue take one event in
+       each cycle between them and cannot hold their units back, so several
+       units raising events together for long enough could lose one with no
+       status.
+     - medium
+     - An event that finds its unit's FIFO full is kept out of the arrival
+       order and sets ``STATUS.evq_overflow``.
+     - host port checker (a lost event sets the status in the next cycle);
+       no test fills a unit's FIFO
