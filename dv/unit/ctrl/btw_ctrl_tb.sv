@@ -1020,7 +1020,7 @@ module btw_ctrl_tb
   endfunction
 
   // one cycle of events, window first, held until the next call or quiet
-  task automatic raise(bit [EventSources-1:0] mask, btw_event_t events[EventSources]);
+  task automatic drive(bit [EventSources-1:0] mask, btw_event_t events[EventSources]);
     evt_win.valid <= mask[0];
     evt_pos.valid <= mask[1];
     evt_lot.valid <= mask[2];
@@ -1031,13 +1031,18 @@ module btw_ctrl_tb
     evt_lot.event_data <= events[2];
     evt_tx.event_data <= events[3];
     evt_queue.event_data <= events[4];
+    @(posedge clk);
+  endtask
+
+  // the same, with each event admitted to the model as it is raised
+  task automatic raise(bit [EventSources-1:0] mask, btw_event_t events[EventSources]);
     for (int s = 0; s < EventSources; s++) begin
       if (mask[s]) begin
         admit(events[s]);
         if (s == 1 && events[s].w0[31:24] == EVT_OPT_INDEX_LOST) exp_index_lost = 1'b1;
       end
     end
-    @(posedge clk);
+    drive(mask, events);
   endtask
 
   // A valid is lowered only after the last cycle of a burst, so that no
@@ -1171,6 +1176,137 @@ module btw_ctrl_tb
     drain_events("index lost");
   endtask
 
+  // per-unit event FIFOs
+  localparam int UnitFifoDepth = 4;
+
+  typedef bit [EventSources-1:0] source_mask_t;
+
+  // Events are numbered cycle * EventSources + source. How long an event
+  // waits before the queue can take it, and whether a take makes room for an
+  // event of the same unit in the same cycle, are left open by the
+  // specification, so both are arguments.
+  function automatic void fifo_outcome(source_mask_t masks[$], int take_delay, bit room_on_take,
+                                       output int kept[$], output int lost);
+    int waiting[$];
+    int held[EventSources];
+    kept.delete();
+    lost = 0;
+    foreach (held[s]) held[s] = 0;
+    for (int t = 0; t < masks.size() || waiting.size() != 0; t++) begin
+      int taken = -1;
+      if (waiting.size() != 0 && waiting[0] / EventSources <= t - take_delay) begin
+        taken = waiting[0] % EventSources;
+      end
+
+      // arrivals in the fixed unit order
+      if (t < masks.size()) begin
+        for (int s = 0; s < EventSources; s++) begin
+          if (masks[t][s]) begin
+            if (held[s] < UnitFifoDepth || (room_on_take && taken == s)) begin
+              waiting.push_back(t * EventSources + s);
+              held[s]++;
+            end else begin
+              lost++;
+            end
+          end
+        end
+      end
+
+      // one take per cycle, oldest first
+      if (taken < 0 && take_delay == 0 && waiting.size() != 0) taken = waiting[0] % EventSources;
+      if (taken >= 0) begin
+        kept.push_back(waiting.pop_front());
+        held[taken]--;
+      end
+    end
+  endfunction
+
+  // One burst, a source mask for each cycle. The expected outcome must be the
+  // same for every timing the model allows, otherwise the burst tests a
+  // choice the specification does not make.
+  task automatic fifo_burst(source_mask_t masks[$], bit overflows, string what);
+    btw_event_t events[EventSources];
+    btw_event_t raised[$];
+    int kept[$];
+    int lost;
+    int other_kept[$];
+    int other_lost;
+    bit same;
+
+    fifo_outcome(masks, 0, 1'b0, kept, lost);
+    for (int delay = 0; delay < 4; delay++) begin
+      for (int room = 0; room < 2; room++) begin
+        fifo_outcome(masks, delay, 1'(room), other_kept, other_lost);
+        same = other_kept.size() == kept.size() && other_lost == lost;
+        if (same) foreach (kept[i]) if (other_kept[i] != kept[i]) same = 1'b0;
+        check(same, $sformatf(
+              "%s: outcome changes with take delay %0d, room on take %0d", what, delay, room));
+      end
+    end
+    check((lost != 0) == overflows, $sformatf("%s: burst loses %0d events", what, lost));
+
+    foreach (masks[t]) begin
+      for (int s = 0; s < EventSources; s++) begin
+        events[s] = random_event(1'($urandom()));
+        raised.push_back(events[s]);
+      end
+      drive(masks[t], events);
+    end
+    quiet();
+    idle(kept.size() + 16);
+
+    foreach (kept[i]) admit(raised[kept[i]]);
+    if (lost != 0) exp_overflow = 1'b1;
+    check_reg(RegEvqCount, what);
+    check_reg(RegStatus, what);
+    check(host_inhibit == (exp_overflow || exp_index_lost), {what, ": host inhibit"});
+    check_reg(RegCounter + 4 * (64 + CNT_PIPE_EVT_DROP), {what, ", drops"});
+    drain_events(what);
+  endtask
+
+  task automatic clear_overflow(string what);
+    write_reg(RegStatusClear, 32'h10, what);
+    exp_overflow = 1'b0;
+    check_reg(RegStatus, what);
+    check(!host_inhibit, {what, ": host inhibit"});
+  endtask
+
+  task automatic test_event_fifo();
+    source_mask_t masks[$];
+
+    // every FIFO filled to its depth and no further
+    masks.delete();
+    repeat (UnitFifoDepth) masks.push_back(5'b11111);
+    fifo_burst(masks, 1'b0, "fifo depth");
+
+    // three units queue ahead while window and positions overflow together
+    masks.delete();
+    repeat (4) masks.push_back(5'b11100);
+    repeat (8) masks.push_back(5'b00011);
+    fifo_burst(masks, 1'b1, "window and positions overflow");
+    check_reg(RegStatus, "fifo overflow after drain");
+    clear_overflow("clear fifo overflow");
+    masks.delete();
+    repeat (UnitFifoDepth) masks.push_back(5'b11111);
+    fifo_burst(masks, 1'b0, "fifo depth after clear");
+
+    // lot table and egress, the egress one cycle later
+    masks.delete();
+    repeat (4) masks.push_back(5'b10011);
+    masks.push_back(5'b00100);
+    repeat (7) masks.push_back(5'b01100);
+    masks.push_back(5'b01000);
+    fifo_burst(masks, 1'b1, "lot table and egress overflow");
+    clear_overflow("clear lot table and egress overflow");
+
+    // order queue behind the other four
+    masks.delete();
+    repeat (4) masks.push_back(5'b01111);
+    repeat (12) masks.push_back(5'b10000);
+    fifo_burst(masks, 1'b1, "order queue overflow");
+    clear_overflow("clear order queue overflow");
+  endtask
+
   // bit flips in the event store, applied to every word
   task automatic flip_evq(logic [5:0] bit_index);
     for (int a = 0; a < EvtQueueDepth; a++) begin
@@ -1296,6 +1432,7 @@ module btw_ctrl_tb
     test_kill();
     test_event_order();
     test_event_limits();
+    test_event_fifo();
     test_event_ecc();
     test_counters();
     test_mid_reset();
