@@ -66,6 +66,13 @@ end and compares them with the reference model.
        critical reserve
      - ``unit-ctrl``
      - ``id``, ``evq``, ``freeze``, ``index_burst``
+   * - Events of several units raised together beyond the depth of the
+       per-unit event FIFOs, the events kept and their order, the overflow
+       status, the host inhibit and its clear. No burst has an event meet
+       its unit's full FIFO in the cycle that FIFO's oldest event is taken,
+       because the specification leaves that case open.
+     - ``unit-ctrl`` (FIFO bursts)
+     - none
    * - Reset in mid-traffic, of one cycle or longer, kill and arm
      - ``unit-ctrl``
      - ``reset``, ``reset_cut``, ``reset_one``, ``kill``, ``kill_last``,
