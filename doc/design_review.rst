@@ -373,4 +373,4 @@ account.
      - An event that finds its unit's FIFO full is kept out of the arrival
        order and sets ``STATUS.evq_overflow``.
      - host port checker (a lost event sets the status in the next cycle);
-       no test fills a unit's FIFO
+       ``unit-ctrl`` (FIFO bursts with and without losses)

@@ -1276,9 +1276,11 @@ only a longer run of index losses can overflow it.
 In front of the queue the events of each unit wait in a FIFO of 4 events, and
 the queue takes one event in each cycle from these FIFOs, in arrival order. An
 event that finds its unit's FIFO full is lost, and it sets
-``STATUS.evq_overflow`` and inhibits hedging in the same way. A FIFO fills only
-when several units raise events in the same cycles for longer than its depth
-allows.
+``STATUS.evq_overflow`` and inhibits hedging in the same way. An event can be
+taken at the earliest in the cycle after it arrives, and a take from a full
+FIFO in the cycle of an arriving event of the same unit makes room for it. A
+FIFO fills only when several units raise events in the same cycles for longer
+than its depth allows.
 
 The two oldest queued events are held in flops, and an event is written to the
 event queue RAM only while two or more older events are queued. Each event
