@@ -3,7 +3,10 @@ interface btw_evt_if;
 
   logic       valid;
   btw_event_t event_data;
+  // driven only by a source that buffers its events
+  // verilator lint_off UNUSEDSIGNAL
   logic       overflow;
+  // verilator lint_on UNUSEDSIGNAL
 
   modport src(output valid, output event_data);
   modport ctrl(input valid, input event_data);
