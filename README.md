@@ -7,6 +7,9 @@ hedge orders on one AXI4-Stream. The frame's verdict arrives later and either
 lets the held last beat of the hedge go or rolls the fill back and aborts the
 message. The block runs on one clock at 390.625 MHz and targets ASAP7.
 
+This is release 1.0: every feature of the specification in both builds, with
+the sign-off runs of the results below.
+
 ```
  MAC A rx --> btw_rx_parse (A) --+                  +--> btw_opt_tbl (lookup, scrub)
                                  +--> btw_seq_win --+
@@ -49,6 +52,29 @@ The specification of the ports, registers, commands and events is
 - Two builds with the same ports: default (both lines, coalescing) and slim
   (line A, no coalescing).
 
+## Release 1.0
+
+The release contains:
+
+- the RTL of both builds (`rtl/btw.f`), its bound checkers (`rtl/btw_chk.f`)
+  and the models of the register file macros;
+- the specification (`doc/interface.rst`), the design review with every
+  finding and the test or run that covers it, the test plan with its cover
+  points, the protocol model notes, and the register header `sw/btw_regs.h`;
+- the unit testbenches, the top-level testbench with its C reference model,
+  and the frame sets (`dv/`);
+- the formal proofs (`formal/`), the protocol models (`model/`), the mutant
+  table with its runner and equivalence proof (`mutants/`) and the coverage
+  exclusions (`coverage/`);
+- the constraints and layout settings (`syn/`) and the tool scripts
+  (`tools/`).
+
+Faults found while the release was signed off are rows 30 to 33 of
+`doc/design_review.rst`: an order queued while disarmed in the slim build, an
+unbounded order queue rebuild, and events lost without a status at the
+position buffer and at the event queue's unit FIFOs. Each was fixed in the RTL
+and has its test.
+
 ## Layout
 
 | Folder | Contents |
@@ -83,52 +109,64 @@ The test command is `make lint test elab`. `.ci/run` runs it in the same make ca
 ## Measured results
 
 Each figure names the `make` target that measured it and the commit it was
-measured on. The regression figures come from a run of `.ci/run` on a clean
-clone of a24431b, which passed `make lint test elab` in 16 minutes on a loaded
-machine and was stopped during `make signoff`. Synthesis and layout
-figures are at the slow corner of ASAP7 at 2.56 ns unless stated. The seven
-units other than the window were laid out on c1df0d9, and their RTL and the
-package values they use are the same at a24431b. Between 2ce605c and a24431b
-only checkers, tests, proofs and documents changed, apart from one comment in
-the window.
+measured on. Synthesis and layout figures are at the slow corner of ASAP7 at
+2.56 ns unless stated. The release commit differs from 8e6e053, where
+`.ci/run` was measured, only in this README. The RTL at 8e6e053 differs
+from db6ca82, where synthesis, layout, equivalence and the netlist tests ran,
+only by a lint waiver comment in `rtl/if/btw_evt_if.sv`. The five units whose
+RTL did not change after 007621b (rx_parse, seq_win, opt_tbl, lot_round,
+tx_build) were laid out on that commit. The event interface gained a signal
+since then, outside the modports these units use.
 
 | Figure | Target | Measured | `make` target | Commit |
 | --- | --- | --- | --- | --- |
-| quantity beat to first hedge beat, egress idle | at most 20 cycles | 18 cycles (maximum over every hedge of the regression) | `test` | a24431b |
-| quantity beat of the missing record to the release of the gap inhibit | at most 4 cycles | 4 cycles, asserted by the early-release checker for records taken on arrival or after one merge slot, and the one-slot wait asserted too (`unit-seq_win` and every top-level test) | `test` | a24431b |
-| quantity beat of the missing record to the first beat of an order held by a gap | at most 6 cycles at the ports, for the order at the head of the queue | 6 cycles (68 gap closes in `resume`, 9 in `rollback_gap`, 28 in `random_ab`, seed 1, both simulators) | `test` | a24431b |
-| top-level regression | every test passes | 117 passed, 0 failed, none listed as a known issue (both builds, both simulators, seed 1, and the model's self-test) | `test` | a24431b |
-| verdict-order hold at the ports | 0 engagements expected | 0 in all 116 top-level runs | `test` | a24431b |
-| window unit test | every scenario passes | 41 of 41 scenarios on seeds 1 and 7 (default build), 8 of 8 (slim); seeds 1 to 10 passed with `unit-seq_win-seeds` before the last change to the window's property checker | `test` (`unit-seq_win`) | a24431b |
-| lot division | exact | every lot value 1 to 65,535 with edge and random dividends, 5.16 million decisions | `test` (`unit-lot_round`) | a24431b |
-| line and branch coverage | 90% each | 99.0% lines (861 of 870), 98.2% branches (760 of 774); lowest unit the window, 98.0% and 94.3%; 60 top-level runs (both builds and `stale`, seed 1) and 12 unit runs, all passed | `coverage` | 007621b |
-| cover points of the test plan | every one hit or listed | 44 of 46 hit, the order and event queue flip points among them; the two verdict-order hold points stayed at 0 and are listed in `coverage/unmet.txt` with their reason | `coverage` | 007621b |
-| formal proofs | all proved | 19 of 19 tasks of the other proofs unbounded (a24431b); the window's four property tasks bounded at 12, 16, 10 and 20 cycles and its cover task reached, 8 minutes beside a mutant run (998f2c8) | `formal` | a24431b, 998f2c8 |
-| mutants | every one killed or proved equivalent, at most two waived | the four window rows drawn in place of rows whose lines went (M67 to M70) killed; of the table's rows, 58 killed in the `.ci/run` of a24431b before it was stopped; 61 of 62 killed on dae602a; M23 survives `unit-orders` and is proved equivalent to the unit from reset (abc pdr, unbounded, 137 s in `make mutants MUTANT_IDS=M23`), so no row is waived | `mutants`, `mutant-equiv` | a24431b, dae602a, M23 on 69e7bf9 |
-| protocol models | no error | feed model 2,652,510 states, window pipeline model 2,035, window parking model with the hold 307,822, its short-gap copy 225,056 with the hold's cover reached, no error; six faulted copies each give a counterexample, one of them the parking model without the hold | `model` | 007621b |
-| setup slack of the whole design after synthesis | at least 0 | +74.6 ps default build (226,768 cells, 43,599 registers, 107,619 um2); +81.1 ps slim build (196,545 cells, 40,884 registers, 103,660 um2); layout estimate | `synth` | 2ce605c |
-| synthesized netlist, one top-level test from unknown values | passes | `smoke` 15,734 checks and `random_a` 185,981 checks passed, 0 failed; on 2ce605c the netlist testbench did not build until a cover module without points stood in for the RTL's (d55a791), and the rerun was not finished | `gate` | dae602a |
-| netlist outputs after a reset from unknown values | every handshake output and `irq` known | 275,006 checks passed, 0 failed, over 25,000 cycles after a reset of 1 cycle, and the same after 8 cycles | `gate-reset` | 2ce605c |
-| layout, unit by unit | every net routed, no DRC, no negative slack at both corners | 8 of 8 units pass; worst setup +60.0 ps (seq_win, slow corner), worst hold +7.7 ps (pos_mac, fast corner) | `pnr` | c1df0d9, seq_win 2ce605c |
-| equivalence | proved | routed netlists of all eight units proved; the synthesized whole design (default build) proved equal to its RTL at all 8,307 compare points (119 outputs, 8,188 macro pins) in 806 s with the synthesis stages as hints | `equiv` | units c1df0d9, seq_win 2ce605c, whole design 2eacc2f |
+| continuous integration | about half an hour | 1,284 s (21 minutes) on a clean clone with an empty HOME on 8 cores, every check passed; a protocol model run and a netlist test ran beside it for part of that time | `.ci/run` | 8e6e053 |
+| quantity beat to first hedge beat, egress idle | at most 20 cycles | 18 cycles (maximum over every hedge of the 106 top-level runs that measure it) at seed 1; 19 cycles in `random_ab` at seeds 7, 11, 13, 16, 17 and 20, in a run of six randomized tests at seeds 2 to 21 through `make tb-run-sim` and `make tb-run-vl` (440 runs, all passed, on 007621b) | `test` | 8e6e053 |
+| quantity beat of the missing record to the release of the gap inhibit | at most 4 cycles | 4 cycles, asserted by the early-release checker for records taken on arrival or after one merge slot, and the one-slot wait asserted too (`unit-seq_win` and every top-level test) | `test` | 8e6e053 |
+| quantity beat of the missing record to the first beat of an order held by a gap | at most 6 cycles at the ports, for the order at the head of the queue | 6 cycles (68 gap closes in `resume`, 9 in `rollback_gap`, 28 in `random_ab`, seed 1, both simulators) | `test` | 8e6e053 |
+| top-level regression | every test passes | 139 passed, 0 failed, none listed as a known issue (69 runs in each simulator over both builds at seed 1, and the model's self-test) | `test` | 8e6e053 |
+| verdict-order hold at the ports | 0 engagements expected | 0 in all 138 top-level runs | `test` | 8e6e053 |
+| unit tests | every test passes | every unit target passed; the window bench 41 of 41 scenarios on seeds 1 and 7 (default build) and 8 of 8 (slim); every lot value 1 to 65,535 with edge and random dividends, 5,113,368 decisions checked exactly (`unit-lot_round`) | `test` | 8e6e053 |
+| line and branch coverage | 90% each | 99.0% lines (863 of 872), 98.5% branches (764 of 776); lowest unit the window, 98.0% and 95.2% | `coverage` | 8e6e053 |
+| cover points of the test plan | every one hit or listed | 44 of 46 hit; the two verdict-order hold points stayed at 0 and are listed in `coverage/unmet.txt` with their reason | `coverage` | 8e6e053 |
+| formal proofs | all proved | 24 of 24 tasks passed: the FIFO, SECDED, undo log, egress and order queue proofs and their reach tasks unbounded, the window's four property tasks bounded at 12, 16, 10 and 20 cycles, and its reach task | `formal` | 8e6e053 |
+| mutants | every one killed or proved equivalent, at most two waived | 61 of 62 rows killed; M23 survives `unit-orders` and is proved equivalent to its unit from reset by `make mutant-equiv` (abc pdr, unbounded), so no row is waived | `mutants` | 8e6e053 |
+| protocol models | no error | feed model 2,652,510 states, window pipeline model 2,035, window parking model with the hold 307,822, its short-gap copy 225,056, no error; six faulted copies each give a counterexample, one of them the parking model without the hold. The feed model took 654 s on 2 threads beside other runs | `model` | 8e6e053 |
+| setup slack of the whole design after synthesis | at least 0 | +72.0 ps default build (228,316 cells, 44,574 registers, 107,783 um2); +46.0 ps slim build (197,288 cells, 41,859 registers, 104,054 um2); layout estimate | `synth` | db6ca82 |
+| synthesized netlist, top-level tests from unknown values | passes | `smoke` 15,734 checks and `random_a` 185,981 checks passed, 0 failed | `gate` | db6ca82 |
+| netlist outputs after a reset from unknown values | every handshake output and `irq` known | 275,006 checks passed, 0 failed, over 25,000 cycles after a reset of 1 cycle, and the same after 8 cycles | `gate-reset` | db6ca82 |
+| layout, unit by unit | every net routed, no DRC, no negative slack at both corners | 8 of 8 units pass; worst setup +60.0 ps (seq_win, slow corner), worst hold +3.0 ps (ctrl, fast corner) | `pnr` | db6ca82 (hedge_q, pos_mac, ctrl), 007621b (the other five) |
+| equivalence of the routed units | proved | all eight routed unit netlists proved equal to their RTL; the window took 1,376 s, every other unit at most 75 s | `equiv UNIT=... ROUTED=1` | db6ca82 (hedge_q, pos_mac, ctrl), 007621b (the other five) |
+| equivalence of the synthesized whole design | proved | the default build proved equal to its RTL at all 8,307 compare points (119 outputs, 8,188 macro pins) in 1,075 s, peak memory 7.6 GB, with the synthesis stages as hints | `equiv` | db6ca82 |
+
+The worst paths after synthesis, by the layout estimate:
+
+| Build | Start | End | Slack ps |
+| --- | --- | --- | --- |
+| default | `u_pos_mac.u_pipe.s1_undo` | `u_pos_mac.u_pipe.s2_partial_low[35]` | +72.0 |
+| default | `u_seq_win.u_merge.g_line[0].u_queue.head_ptr[2]` | `u_seq_win.u_merge.op[10]` | +76.5 |
+| default | `u_seq_win.u_merge.g_line[1].u_queue.head_ptr[2]` | `u_seq_win.u_core.gap_inhibit` | +80.7 |
+| slim | `u_seq_win.u_merge.op[149]` | `u_seq_win.u_core.ses_sel_q[124]` | +46.0 |
+| slim | `u_seq_win.u_merge.g_line[0].u_queue.head_ptr[0]` | `u_seq_win.u_merge.op[10]` | +57.2 |
+| slim | `u_seq_win.u_merge.g_line[0].u_queue.head_ptr[0]` | `u_seq_win.u_core.gap_inhibit` | +58.6 |
 
 Layout per unit (`make pnr`, slack in ps at 2.56 ns, area of cells and macros):
 
-| Unit | Setup slow | Hold slow | Setup fast | Hold fast | Cells | Macros | Area um2 |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| rx_parse | 581.9 | 60.3 | 1446.5 | 13.8 | 9,299 | 0 | 1,102.9 |
-| seq_win | 60.0 | 44.2 | 753.9 | 12.0 | 104,150 | 0 | 13,595.6 |
-| opt_tbl | 370.9 | 82.6 | 746.9 | 31.1 | 3,983 | 16 | 54,599.9 |
-| pos_mac | 65.3 | 36.8 | 538.3 | 7.7 | 30,122 | 16 | 8,315.3 |
-| lot_round | 132.0 | 33.6 | 984.2 | 8.8 | 36,451 | 4 | 16,118.3 |
-| hedge_q | 171.9 | 88.0 | 1017.0 | 10.3 | 28,838 | 24 | 10,122.3 |
-| tx_build | 726.0 | 32.8 | 877.3 | 8.8 | 8,250 | 0 | 997.2 |
-| ctrl | 347.2 | 64.8 | 697.8 | 15.4 | 56,922 | 3 | 7,945.2 |
+| Unit | Setup slow | Hold slow | Setup fast | Hold fast | Cells | Macros | Area um2 | Commit |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| rx_parse | 581.9 | 60.3 | 1446.5 | 13.8 | 9,299 | 0 | 1,102.9 | 007621b |
+| seq_win | 60.0 | 44.2 | 753.9 | 12.0 | 104,150 | 0 | 13,595.6 | 007621b |
+| opt_tbl | 370.9 | 82.6 | 746.9 | 31.1 | 3,983 | 16 | 54,599.9 | 007621b |
+| pos_mac | 108.2 | 24.8 | 561.8 | 4.8 | 35,251 | 16 | 8,964.3 | db6ca82 |
+| lot_round | 132.0 | 33.6 | 984.2 | 8.8 | 36,451 | 4 | 16,118.3 | 007621b |
+| hedge_q | 176.4 | 87.4 | 1006.8 | 15.2 | 28,360 | 24 | 10,091.3 | db6ca82 |
+| tx_build | 726.0 | 32.8 | 877.3 | 8.8 | 8,250 | 0 | 997.2 | 007621b |
+| ctrl | 300.1 | 59.9 | 755.2 | 3.0 | 55,742 | 3 | 7,805.3 | db6ca82 |
 
 Every unit has zero router and final DRC violations, no open and no dead end,
 and its routed netlist is proved equal to its RTL.
 
-The whole design has about 227,000 cells, past the 40,000 at which a layout
+The whole design has about 228,000 cells, past the 40,000 at which a layout
 is taken unit by unit, so `make pnr` lays out each unit from one config and
 one SDC. The tools that run each step are listed in
 [tools/README.rst](tools/README.rst).
@@ -145,7 +183,11 @@ None of the rows below corrupts data, loses or duplicates a record, or hangs.
 | A session command or a loss declaration of the gap timer can enter the merge ahead of a record held by the verdict-order hold. | Both use merge cycles without an eligible token, and every outcome follows merge order. A hold lasts at most one cycle at the ports. |
 | The window proofs are bounded (12, 16, 10 and 20 cycles from reset) at two sessions, a 16-slot window and 2 parked copies per line. The verdict-order fault needs a verdict behind 8 replays, which that size cannot build. | No unbounded proof finished in 900 s. The same properties run at full size as concurrent assertions in the window unit bench and every top-level test. |
 | The tests that flip or read RAM words by name do not run on the synthesized netlist. | The macro tiles are not at the RTL paths in the netlist. |
-| Hold margins at the fast corner are small in units laid out alone (pos_mac +7.7 ps, lot_round and tx_build +8.8 ps). | Port delays are relative to an ideal clock, so the figures hold for each unit alone, not for the whole design. |
+| Hold margins at the fast corner are small in units laid out alone (ctrl +3.0 ps, pos_mac +4.8 ps, lot_round and tx_build +8.8 ps). | Port delays are relative to an ideal clock, so the figures hold for each unit alone, not for the whole design. |
 | The register file macros are covered on M4 before routing, and the final DRC checks against that cover. | The macros' abstracts leave a strip of M4 beside the pins that the router could not use cleanly. |
 | The 1R1W arrays are still tiled on 128 x 64 register files, so the 1,024 x 16 order queue uses a quarter of each of its eight tiles. | Area only. Every unit routes. |
 | An order queue rebuild takes at least 1,024 cycles and pauses in each cycle in which a decision queues an underlying below the sweep point, up to 2,048 cycles plus one for each underlying that leaves the head meanwhile. An underlying queued for the first time during the sweep may start ahead of the re-queued ones. | The sweep walks the queued flags one underlying a cycle, to avoid searching them in one cycle, and the queue has one write port. |
+| The 16-event depth of the position event buffer rests on the ports' worst case worked out from the specification (8 replays of one failed frame with the live fills that can fall between them). No assertion or proof bounds the fill of the buffer. | An event that does not fit sets `STATUS.evq_overflow` and inhibits hedging, so no event is lost without the host seeing it. |
+| The window's formal apply property has no exemption for a live fill that passes the other line's decided rollback, which the specification allows. It holds at its depth of 12 cycles, and a deeper run could report such a case. | The simulation checker has the exemption and runs in every window and top-level test. |
+| The reference model returns no error flags from `OPT_READ`, so no top-level test reads a damaged option entry through `OPT_READ`. | The flags are checked in the position unit's bench only. |
+| That a kill drops queued `ARM` commands and that an `ARM` stopped by a kill completes as rejected is checked in `unit-ctrl` only. | The reference model executes each command when it is written and has no command queue. |
