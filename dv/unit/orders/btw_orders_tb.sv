@@ -854,6 +854,19 @@ module btw_orders_tb;
     end
   endtask
 
+  // one cycle with an arm or a kill forced on top of the drawn inputs
+  task automatic control_cycle(input bit with_arm, input bit with_kill);
+    @(negedge clk);
+    check_outputs();
+    drive_inputs();
+    if (with_arm) drive_arm = 1'b1;
+    if (with_kill) drive_kill = 1'b1;
+    arm  = drive_arm;
+    kill = drive_kill;
+    model_step();
+    cycle++;
+  endtask
+
   // bit flips in the RAM models
   task automatic flip_order_bits(input int und, input int first, input int second);
     int row;
@@ -962,13 +975,7 @@ module btw_orders_tb;
     drive_host = 1'b1;
     run_cycles(40);
 
-    @(negedge clk);
-    check_outputs();
-    drive_inputs();
-    drive_arm = 1'b1;
-    arm = 1'b1;
-    model_step();
-    cycle++;
+    control_cycle(1'b1, 1'b0);
     run_cycles(2);
 
     for (int i = 0; i < EccRound; i++) begin
@@ -1149,13 +1156,7 @@ module btw_orders_tb;
             ));
     check_counts(0, 2, 2, corr_before, uncorr_before, rebuild_before, "second round");
 
-    @(negedge clk);
-    check_outputs();
-    drive_inputs();
-    drive_kill = 1'b1;
-    kill = 1'b1;
-    model_step();
-    cycle++;
+    control_cycle(1'b0, 1'b1);
     ecc_slack = 0;
   endtask
 
