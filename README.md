@@ -111,7 +111,9 @@ The test command is `make lint test elab`. `.ci/run` runs it in the same make ca
 Each figure names the `make` target that measured it and the commit it was
 measured on. Synthesis and layout figures are at the slow corner of ASAP7 at
 2.56 ns unless stated. The release commit differs from 8e6e053, where
-`.ci/run` was measured, only in this README. The RTL at 8e6e053 differs
+`.ci/run` was measured, only in this README and in a refactor of the order
+queue's unit testbench, after which `unit-orders` gives the same check counts
+(577,735 and 570,528 passed, 0 failed). The RTL at 8e6e053 differs
 from db6ca82, where synthesis, layout, equivalence and the netlist tests ran,
 only by a lint waiver comment in `rtl/if/btw_evt_if.sv`. The five units whose
 RTL did not change after 007621b (rx_parse, seq_win, opt_tbl, lot_round,
