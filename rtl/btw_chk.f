@@ -1,7 +1,7 @@
 rtl/chk/btw_ctrl_bind.sv
 rtl/chk/btw_ctrl_chk.sv
-rtl/chk/btw_fifo_bind.sv
-rtl/chk/btw_fifo_chk.sv
+rtl/common/btw_fifo_bind.sv
+rtl/common/btw_fifo_chk.sv
 rtl/chk/btw_hedge_q_chk.sv
 rtl/chk/btw_lot_round_chk.sv
 rtl/chk/btw_opt_tbl_chk.sv

@@ -1,6 +1,6 @@
 module btw_secded_dec #(
     parameter  int DataWidth = 64,
-    localparam int CodeWidth = DataWidth + btw_pkg::secded_check_bits(DataWidth)
+    localparam int CodeWidth = DataWidth + $clog2(DataWidth + $clog2(DataWidth + 1) + 1) + 1
 ) (
     input  logic [CodeWidth-1:0] code,
     output logic [DataWidth-1:0] data,

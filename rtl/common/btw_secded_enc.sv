@@ -1,9 +1,11 @@
 // Data bit i sits at the i-th Hamming position that is not a power of two
 // (3, 5, 6, 7, 9, ...). Check bit j covers the positions with bit j set, and
-// the top bit makes the parity of the whole code word even.
+// the top bit makes the parity of the whole code word even. The check bit
+// count is the Hamming bound as a constant expression, so the common cells
+// import no block's package.
 module btw_secded_enc #(
     parameter  int DataWidth = 64,
-    localparam int CodeWidth = DataWidth + btw_pkg::secded_check_bits(DataWidth)
+    localparam int CodeWidth = DataWidth + $clog2(DataWidth + $clog2(DataWidth + 1) + 1) + 1
 ) (
     input  logic [DataWidth-1:0] data,
     output logic [CodeWidth-1:0] code

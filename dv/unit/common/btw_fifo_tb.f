@@ -1,5 +1,5 @@
 --timescale 1ns/1ps
 rtl/common/btw_fifo.sv
-rtl/chk/btw_fifo_chk.sv
+rtl/common/btw_fifo_chk.sv
 dv/unit/common/btw_fifo_depth_tb.sv
 dv/unit/common/btw_fifo_tb.sv
