@@ -15,6 +15,10 @@ RTL_F := rtl/btw.f
 CHK_F := rtl/btw_chk.f
 MACROS_F := rtl/macros/btw_macros.f
 
+# the order-entry TCP engine, a block of its own with one build
+TCP_RTL_F := rtl/btw_tcp.f
+TCP_CHK_F := rtl/btw_tcp_chk.f
+
 BUILDS := default slim
 PARAMS_default := -GLineBEnable=1 -GCoalesce=1
 PARAMS_slim := -GLineBEnable=0 -GCoalesce=0
@@ -30,7 +34,8 @@ UNIT_BUILD_FLAGS := --output-split 0 --output-split-cfuncs 4000 \
 UNIT_TESTS := unit-common unit-rx_parse unit-seq_win unit-pos_mac unit-lot_round unit-orders unit-ctrl
 
 .PHONY: all signoff lint test elab model synth pnr check-tools clean \
-	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%)
+	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
+	lint-verilator-tcp lint-slang-tcp elab-tcp
 
 all: lint test elab
 
@@ -44,7 +49,7 @@ check-tools:
 	done
 
 # lint: every build, RTL and bound checkers, warnings are errors
-lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
+lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) lint-verilator-tcp lint-slang-tcp
 
 $(BUILDS:%=lint-verilator-%): lint-verilator-%:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(MACROS_F) -f $(RTL_F) -f $(CHK_F) \
@@ -55,8 +60,16 @@ $(BUILDS:%=lint-slang-%): lint-slang-%:
 	slang --quiet -Wextra -Wno-useless-cast -Werror \
 		-f $(MACROS_F) -f $(RTL_F) -f $(CHK_F) --top btw_top $(PARAMS_$*)
 
+lint-verilator-tcp:
+	verilator --lint-only -Wall rtl/tcp/lint.vlt -f $(MACROS_F) -f $(TCP_RTL_F) -f $(TCP_CHK_F) \
+		--top-module btw_tcp_top
+
+lint-slang-tcp:
+	slang --quiet -Wextra -Wno-useless-cast -Werror \
+		-f $(MACROS_F) -f $(TCP_RTL_F) -f $(TCP_CHK_F) --top btw_tcp_top
+
 # elab: the synthesis front end refuses latches, loops, undriven and multiply driven nets
-elab: $(BUILDS:%=elab-%)
+elab: $(BUILDS:%=elab-%) elab-tcp
 
 $(BUILDS:%=elab-%): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab-$*
@@ -65,6 +78,14 @@ $(BUILDS:%=elab-%): elab-%:
 		-f $(RTL_F) > $(BUILD_DIR)/elab-$*/elab.log 2>&1 \
 		|| { cat $(BUILD_DIR)/elab-$*/elab.log; exit 1; }
 	@echo "elab-$*: passed"
+
+elab-tcp:
+	@mkdir -p $(BUILD_DIR)/elab-tcp
+	$(ELAB_LINT) --top btw_tcp_top \
+		$(foreach f,$(shell grep -v '^#' $(MACROS_F)),--ours $(f)) \
+		-f $(TCP_RTL_F) > $(BUILD_DIR)/elab-tcp/elab.log 2>&1 \
+		|| { cat $(BUILD_DIR)/elab-tcp/elab.log; exit 1; }
+	@echo "elab-tcp: passed"
 
 # test: the top-level regression in both simulators, and the unit tests; the
 # regression is named first because make -j starts prerequisites in order and

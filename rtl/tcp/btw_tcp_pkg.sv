@@ -88,9 +88,9 @@ package btw_tcp_pkg;
 
   // message outcome on msg_sts
   typedef enum logic [2:0] {
-    MsgCommit    = 3'd0,
-    MsgAbort     = 3'd1,
-    MsgRejConn   = 3'd2,
+    MsgCommit     = 3'd0,
+    MsgAbort      = 3'd1,
+    MsgRejConn    = 3'd2,
     MsgRejLength  = 3'd3,
     MsgRejGrammar = 3'd4
   } btw_tcp_outcome_e;

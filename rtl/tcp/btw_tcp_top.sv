@@ -4,19 +4,19 @@ module btw_tcp_top
     input logic clk,
     input logic rst_n,
 
-    input  logic [ DataWidth-1:0] s_msg_tdata,
-    input  logic [ KeepWidth-1:0] s_msg_tkeep,
-    input  logic                  s_msg_tvalid,
-    output logic                  s_msg_tready,
-    input  logic                  s_msg_tlast,
-    input  logic [           1:0] s_msg_tuser,
-    input  logic [ ConnWidth-1:0] s_msg_tdest,
+    input  logic [DataWidth-1:0] s_msg_tdata,
+    input  logic [KeepWidth-1:0] s_msg_tkeep,
+    input  logic                 s_msg_tvalid,
+    output logic                 s_msg_tready,
+    input  logic                 s_msg_tlast,
+    input  logic [          1:0] s_msg_tuser,
+    input  logic [ConnWidth-1:0] s_msg_tdest,
 
-    output logic                     msg_sts_valid,
-    output logic [    ConnWidth-1:0] msg_sts_conn,
-    output btw_tcp_outcome_e         msg_sts_outcome,
-    output logic [     SeqWidth-1:0] msg_sts_seq,
-    output logic [   MsgLenWidth:0]  msg_sts_length,
+    output logic                             msg_sts_valid,
+    output logic             [ConnWidth-1:0] msg_sts_conn,
+    output btw_tcp_outcome_e                 msg_sts_outcome,
+    output logic             [ SeqWidth-1:0] msg_sts_seq,
+    output logic             [MsgLenWidth:0] msg_sts_length,
 
     output logic [NumConns-1:0] conn_ready,
 
@@ -70,9 +70,9 @@ module btw_tcp_top
   btw_tcp_bufwr_if bufwr ();
   btw_tcp_resend_if resend ();
   btw_tcp_ctl_if ctl ();
-  btw_tcp_seg_if seg ();
+  btw_tcp_seg_if seg_link ();
   btw_tcp_stop_if stop ();
-  btw_tcp_cmd_if cmd ();
+  btw_tcp_cmd_if cmd_link ();
   btw_tcp_evt_if evt ();
 
   btw_tcp_count_t count_msg_in;
@@ -149,7 +149,7 @@ module btw_tcp_top
       .m_rx_tuser   (m_rx_tuser),
       .m_rx_tdest   (m_rx_tdest),
       .view         (view.rx),
-      .seg          (seg.rx),
+      .seg          (seg_link.rx),
       .count        (count_rx)
   );
 
@@ -157,11 +157,11 @@ module btw_tcp_top
       .clk   (clk),
       .rst_n (rst_n),
       .view  (view.conn),
-      .seg   (seg.conn),
+      .seg   (seg_link.conn),
       .resend(resend.conn),
       .ctl   (ctl.conn),
       .stop  (stop.conn),
-      .cmd   (cmd.conn),
+      .cmd   (cmd_link.conn),
       .evt   (evt.src)
   );
 
@@ -187,7 +187,7 @@ module btw_tcp_top
       .s_axil_rready (s_axil_rready),
       .irq           (irq),
       .view          (view.ctrl),
-      .cmd           (cmd.ctrl),
+      .cmd           (cmd_link.ctrl),
       .evt           (evt.ctrl),
       .count         (count_all)
   );

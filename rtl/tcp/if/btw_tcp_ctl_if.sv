@@ -12,6 +12,22 @@ interface btw_tcp_ctl_if;
   logic sent;
   logic [ConnWidth-1:0] sent_conn;
 
-  modport conn(output valid, output kind, output conn_id, output seq, input ready, input sent, input sent_conn);
-  modport tx(input valid, input kind, input conn_id, input seq, output ready, output sent, output sent_conn);
+  modport conn(
+      output valid,
+      output kind,
+      output conn_id,
+      output seq,
+      input ready,
+      input sent,
+      input sent_conn
+  );
+  modport tx(
+      input valid,
+      input kind,
+      input conn_id,
+      input seq,
+      output ready,
+      output sent,
+      output sent_conn
+  );
 endinterface

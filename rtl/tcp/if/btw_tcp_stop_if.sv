@@ -13,6 +13,22 @@ interface btw_tcp_stop_if;
   logic [ConnWidth-1:0] done_conn;
   logic [SeqWidth-1:0] done_nxt;
 
-  modport conn(output valid, output kind, output conn_id, input ready, input done, input done_conn, input done_nxt);
-  modport msg_in(input valid, input kind, input conn_id, output ready, output done, output done_conn, output done_nxt);
+  modport conn(
+      output valid,
+      output kind,
+      output conn_id,
+      input ready,
+      input done,
+      input done_conn,
+      input done_nxt
+  );
+  modport msg_in(
+      input valid,
+      input kind,
+      input conn_id,
+      output ready,
+      output done,
+      output done_conn,
+      output done_nxt
+  );
 endinterface
