@@ -16,7 +16,7 @@ UNIT_SOURCES = rtl/btw_pkg.sv $(wildcard rtl/units/*_pkg.sv) $(wildcard rtl/if/*
 
 FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG)
 
-.PHONY: synth synth-default synth-slim synth-unit pnr equiv check-flow
+.PHONY: synth synth-default synth-slim synth-tcp synth-unit pnr equiv check-flow
 
 check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
@@ -61,6 +61,12 @@ synth-slim: $(BUILD_DIR)/syn/flow.env
 	@test -f $(RTL_F) || { echo "$(RTL_F) is missing"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/synth-slim
 	$(call syn_run,btw_top,$(abspath $(RTL_F)),,$(PARAMS_slim:-G%=%),$(BUILD_DIR)/synth-slim,)
+
+# the order-entry TCP engine, a block of its own
+synth-tcp: $(BUILD_DIR)/syn/flow.env
+	@test -f $(TCP_RTL_F) || { echo "$(TCP_RTL_F) is missing"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/synth-tcp
+	$(call syn_run,btw_tcp_top,$(abspath $(TCP_RTL_F)),,,$(BUILD_DIR)/synth-tcp,)
 
 # one unit alone
 synth-unit:
