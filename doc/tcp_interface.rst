@@ -30,7 +30,10 @@ A reset in mid-traffic discards everything in flight. A frame cut on the MAC
 transmit port is ended by the MAC as an underrun. On ``s_msg`` and on the MAC
 receive stream the engine ignores beats after reset until a cycle without
 ``tvalid`` or a beat with ``tlast`` (accepted or not); the next beat starts a
-message or a frame. The ignored beats are accepted and counted nowhere.
+message or a frame. The ignored beats are accepted and counted nowhere. A
+``tlast`` beat that ends the skip while ``tready`` is still low is not
+ignored: when it moves, it is a message of its own, which is rejected because
+every connection is CLOSED after reset.
 
 The first ``m_rx`` beat after every reset is a lone discard beat (``tlast`` =
 1, ``tuser`` = 1, ``tkeep`` = 0x01, ``tdest`` = 0, data zero). It ends any
@@ -82,8 +85,9 @@ Ports
    * - ``msg_sts_seq``
      - out
      - 32
-     - first sequence number of a committed message, the connection's NXT
-       otherwise
+     - first sequence number of a committed message, otherwise the
+       connection's NXT after every earlier message (not defined before the
+       connection's first OPEN)
    * - ``msg_sts_length``
      - out
      - 11
@@ -236,7 +240,9 @@ Special cases:
   holding last beat whose ``tkeep`` is zero or not contiguous from lane 0, is a
   grammar error. The message goes on to its end and then gets ``REJ_GRAMMAR``.
 
-Each grammar error adds one to ``MSG_GRAMMAR``.
+Each beat that breaks the grammar adds one to ``MSG_GRAMMAR``, so a message
+with two short beats adds two. ``msg_sts_length`` is not defined for a message
+with a ``tkeep`` error.
 
 Acceptance
 ~~~~~~~~~~
@@ -244,8 +250,8 @@ Acceptance
 A connection takes messages from the cycle after it enters ESTABLISHED until
 the engine takes a close, an abort or a move to CLOSED for it (see
 Connection control). A message is rejected, with its status and no byte in the
-stream, when its connection did not take messages at any time from its first
-beat to its end (the committing last beat, the abort beat or the decision
+stream, when its connection stopped taking messages at any point from its
+first beat to its end (the committing last beat, the abort beat or the decision
 beat), or when it is longer than 512 bytes or than the venue's MSS. A message
 whose length or connection fails is read to its end at full rate, and its
 status comes then.
