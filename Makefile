@@ -100,6 +100,10 @@ test: tb-regress $(UNIT_TESTS)
 -include dv/unit/orders/orders.mk
 -include dv/unit/ctrl/ctrl.mk
 -include dv/tb.mk
+-include dv/tcp/model/model.mk
+-include dv/tcp/model/venue.mk
+-include dv/tcp/tcp_tb.mk
+-include $(wildcard dv/tcp/unit/*/*.mk)
 -include tools/synth.mk
 -include tools/gate.mk
 -include formal/formal.mk
