@@ -82,7 +82,8 @@ void venue_refuse(int conn, int refuse, int bad_ack);
 void venue_mute(int conn, int mute);
 
 int venue_state(int conn);
-/* the reassembled byte stream from the engine: its length and byte i */
+/* the reassembled byte stream from the engine: its length and byte i, the
+ * byte at sequence number ISS + 1 + i of the engine's connection */
 int venue_stream_len(int conn);
 int venue_stream_byte(int conn, int index);
 /* whether a FIN has arrived in order, and its sequence number */

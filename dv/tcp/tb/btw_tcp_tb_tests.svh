@@ -1,0 +1,450 @@
+// splits the venue's data segments of one connection into segments of a few bytes
+class btw_tcp_tb_split_filter extends btw_tcp_tb_rx_filter;
+  btw_tcp_tb_env env;
+  int            conn;
+  int            piece;
+
+  function new(btw_tcp_tb_env env, int conn, int piece);
+    this.env = env;
+    this.conn = conn;
+    this.piece = piece;
+  endfunction
+
+  virtual function void apply(btw_tcp_tb_frame frame, ref btw_tcp_tb_frame out[$]);
+    byte unsigned payload[$];
+    if (frame.conn != conn || frame.payload_length <= piece || frame.mac_error ||
+        frame.verdict != VerdictGood || frame.flags[FlagSyn] || frame.flags[FlagFin]) begin
+      out.push_back(frame);
+      return;
+    end
+    for (int start = 0; start < frame.payload_length; start += piece) begin
+      btw_tcp_tb_frame f = new();
+      payload.delete();
+      for (int i = start; i < start + piece && i < frame.payload_length; i++)
+      payload.push_back(frame.data[frame.payload_offset+i]);
+      f.build(env.venue_mac(conn), env.engine_mac(conn), env.tag_enable[conn], 100 + conn,
+              frame.src_ip, frame.dst_ip, frame.src_port, frame.dst_port, frame.seq + start,
+              frame.ack, frame.flags, frame.window, payload);
+      f.conn = conn;
+      f.from_venue = start + piece >= frame.payload_length;
+      out.push_back(f);
+    end
+  endfunction
+endclass
+
+class btw_tcp_tb_tests;
+  btw_tcp_tb_env env;
+  btw_tcp_tb_rng rng;
+
+  function new(btw_tcp_tb_env env);
+    this.env = env;
+    this.rng = env.rng;
+  endfunction
+
+  // random messages over the given connections
+  task traffic(int conns[$], int count, int hold_percent = 30, int abort_percent = 10,
+               int min_length = 1, int max_length = 256, int max_delay = 20, int gap_percent = 0,
+               int grammar_percent = 0, int lone_percent = 0, bit wait_ready = 1'b0);
+    for (int i = 0; i < count; i++) begin
+      btw_tcp_tb_msg msg;
+      int c = conns[rng.below(conns.size())];
+      int kind = rng.below(100);
+      int ending = kind < hold_percent ? EndHold :
+          kind < hold_percent + abort_percent ? EndAbort : EndCommit;
+      if (lone_percent > 0 && rng.chance(lone_percent)) env.lone_abort();
+      msg = env.make_msg(c, rng.range(min_length, max_length), ending, rng.chance(70),
+                         rng.range(0, max_delay));
+      msg.gap_percent = gap_percent;
+      msg.wait_ready = wait_ready;
+      if (grammar_percent > 0 && rng.chance(grammar_percent)) begin
+        msg.grammar = ending == EndHold ? rng.range(1, 3) : rng.range(1, 2);
+        if (msg.grammar == GrammarShortBeat && msg.data.size() <= 16) msg.grammar = GrammarLastKeep;
+        if (ending == EndAbort) msg.grammar = GrammarNone;
+      end
+      env.app.push(msg);
+    end
+  endtask
+
+  // venue data to the engine in chunks, while messages run
+  task venue_traffic(int conns[$], int chunks, int chunk_bytes, int spacing);
+    for (int i = 0; i < chunks; i++) begin
+      foreach (conns[k]) env.venue_send(conns[k], rng.range(1, chunk_bytes));
+      repeat (spacing) @(posedge env.ctl.clk);
+    end
+  endtask
+
+  // host reads of counters and connection state during traffic
+  task host_traffic(int accesses);
+    int unsigned data;
+    for (int i = 0; i < accesses; i++) begin
+      if (rng.chance(50)) env.counter(rng.below(NumCounters), data);
+      else env.conn_read(rng.below(8), ConnState + 4 * rng.below(9), data);
+    end
+  endtask
+
+  function void fast_retransmit_figure(int conns[$]);
+    foreach (conns[k]) begin
+      if (venue_stat(conns[k], VenueStatFastrxCount) > 0)
+        env.figure(5, venue_stat(conns[k], VenueStatFastrxMax), $sformatf(
+                   "connection %0d, %0d fast retransmits", conns[k],
+                   venue_stat(conns[k], VenueStatFastrxCount)));
+    end
+  endfunction
+
+  // engine closes first, the venue then closes its side
+  task close_both(int c);
+    env.close(c);
+    for (int i = 0; i < 20000 && !venue_fin_seen(c); i++) @(posedge env.ctl.clk);
+    env.check(venue_fin_seen(c) != 0, $sformatf("venue saw the FIN of connection %0d", c));
+    env.check(venue_fin_seq(c) == tcpm_nxt(c), $sformatf(
+              "FIN of connection %0d at 0x%08x, final NXT 0x%08x", c, venue_fin_seq(c),
+              tcpm_nxt(c)));
+    venue_fin(c);
+    env.expect_closed(c, CloseNormal);
+  endtask
+
+  // smoke: one connection, a few committed messages acknowledged, close
+
+  task test_smoke();
+    env.setup();
+    env.connect(0);
+    for (int i = 0; i < 4; i++) env.send_msg(0, rng.range(16, 100));
+    env.drain();
+    env.check(env.outcomes[MsgCommit] == 4, $sformatf("4 messages committed (%0d)",
+                                                      env.outcomes[MsgCommit]));
+    env.check_streams();
+    close_both(0);
+    env.final_checks();
+  endtask
+
+  // speculative sends, decisions at random delays, some past MAX_FRAME
+
+  task test_spec();
+    int conns[$] = '{0, 1, 2, 3};
+    env.setup();
+    env.set_max_frame(256);
+    foreach (conns[k]) env.connect(conns[k]);
+    traffic(conns, 300, 70, 0, 1, 200, 80);
+    env.drain();
+    env.final_checks();
+  endtask
+
+  // every ending of the grammar, lone abort beats, grammar errors, lengths past 512
+
+  task test_endings();
+    int conns[$] = '{0, 1, 2};
+    env.setup();
+    env.connect(0);
+    env.connect(1, 32'hFFFF_FF00, 1460);
+    traffic(conns, 300, 30, 20, 1, 530, 10, 20, 5, 10);
+    env.drain();
+    env.final_checks();
+  endtask
+
+  // loss, duplication, reordering and corruption both ways
+
+  task test_faults();
+    int conns[$] = '{0, 1, 2, 3};
+    env.setup();
+    foreach (conns[k]) begin
+      env.connect(conns[k]);
+      venue_policy(conns[k], rng.range(1, 3), rng.range(0, 64), 20, 20, 20, 20, k + 7);
+      env.rx_exact[conns[k]] = 1'b1;
+    end
+    fork
+      traffic(conns, 300, 20, 10, 1, 300, 20, 10);
+      venue_traffic(conns, 40, 200, 100);
+    join
+    env.drain(1000000);
+    fast_retransmit_figure(conns);
+    env.final_checks();
+  endtask
+
+  // eight connections at full rate with venue data, m_rx at 50% and host accesses
+
+  task test_full_rate();
+    int conns[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
+    env.setup();
+    foreach (conns[k]) begin
+      env.connect(conns[k], 32'hFFFF_FFFF, 1460, 65535, 1, 0);
+      venue_policy(conns[k], 1, 0, 3, 0, 0, 0, k + 11);
+      env.rx_exact[conns[k]] = 1'b1;
+    end
+    env.consumer.ready_percent = 50;
+    fork
+      traffic(conns, 800, 10, 5, 32, 256, 4, 0, 0, 0, 1'b1);
+      venue_traffic(conns, 20, 400, 200);
+      host_traffic(300);
+    join
+    env.drain(1000000);
+    fast_retransmit_figure(conns);
+    env.final_checks();
+  endtask
+
+  // open, both closes, RST both ways, the retry limit, ABORT in mid-frame, reopen, reset
+
+  task test_lifecycle();
+    btw_tcp_tb_event_t e;
+    int unsigned data;
+    bit reached;
+    env.setup();
+
+    // engine closes first
+    env.connect(0);
+    for (int i = 0; i < 5; i++) env.send_msg(0, rng.range(1, 200));
+    env.drain();
+    close_both(0);
+
+    // venue closes first
+    env.connect(1);
+    for (int i = 0; i < 5; i++) env.send_msg(1, rng.range(1, 200));
+    env.drain();
+    venue_fin(1);
+    env.wait_event(EvtPeerFin, 1, e);
+    env.wait_state(1, StCloseWait, 4000, reached);
+    env.check(reached, "CLOSE-WAIT after the venue's FIN");
+    env.send_msg(1, 40);
+    env.drain();
+    env.close(1);
+    env.expect_closed(1, CloseNormal);
+    env.check(venue_fin_seq(1) == tcpm_nxt(1), "FIN after the last committed byte");
+
+    // RST from the venue
+    env.connect(2);
+    for (int i = 0; i < 3; i++) env.send_msg(2, 64);
+    env.drain();
+    env.set_takes(2, TcpmTakesRace);
+    venue_rst(2);
+    env.expect_closed(2, CloseRstIn);
+
+    // RST to the venue
+    env.connect(3);
+    env.send_msg(3, 100);
+    env.drain();
+    env.abort(3);
+    env.expect_closed(3, CloseHostAbort);
+    for (int i = 0; i < 2000 && venue_state(3) != VenueClosed; i++) @(posedge env.ctl.clk);
+    env.check(venue_state(3) == VenueClosed, "venue closed by the RST");
+
+    // the retry limit
+    env.connect(4);
+    env.send_msg(4, 100);
+    env.drain();
+    env.set_takes(4, TcpmTakesRace);
+    venue_mute(4, 1);
+    env.send_msg(4, 100);
+    env.wait_app();
+    env.expect_closed(4, CloseRetryLimit, 400000);
+    env.tracked[4] = 1'b0;
+
+    // ABORT while a held message's frame stretches
+    env.connect(5);
+    env.app.push(env.make_msg(5, 64, EndHold, 1'b1, 300));
+    for (int i = 0; i < 400 && !env.tx.in_frame; i++) @(posedge env.ctl.clk);
+    repeat (20) @(posedge env.ctl.clk);
+    env.abort(5);
+    env.expect_closed(5, CloseHostAbort);
+    env.wait_app();
+
+    // a refused SYN-ACK, then ABORT in SYN-SENT
+    env.configure(6);
+    venue_refuse(6, 0, 1);
+    env.open(6);
+    env.wait_event(EvtSynRefused, 6, e);
+    env.conn_read(6, ConnState, data);
+    env.check(data[3:0] == StSynSent, "SYN-SENT after a refused SYN-ACK");
+    env.abort(6);
+    env.expect_closed(6, CloseHostAbort);
+    env.tracked[6] = 1'b0;
+
+    // reopen
+    env.connect(0);
+    for (int i = 0; i < 5; i++) env.send_msg(0, rng.range(1, 300));
+    env.drain();
+    env.final_checks();
+
+    // a reset alone in mid-traffic, an access in the first cycle after it, reopen
+    env.connect(7);
+    traffic('{0, 7}, 40, 20, 10);
+    repeat (300) @(posedge env.ctl.clk);
+    env.reset_dut(8, 1'b1);
+    env.setup();
+    env.connect(0);
+    env.connect(7);
+    traffic('{0, 7}, 40, 20, 10);
+    env.drain();
+    env.final_checks();
+  endtask
+
+  // bit flips in send buffer words about to be resent
+
+  function int buffer_word(int c, int unsigned seq);
+    return c * BufConnWords + int'(seq[12:4]);
+  endfunction
+
+  task resend_after_flips(int c, int flips, output bit flipped);
+    int unsigned una = env.iss[c] + 1;
+    int word;
+    int lane;
+    flipped = 1'b0;
+    if (!env.sndbuf.reachable()) begin
+      env.check(0, "send buffer RAM reachable by name");
+      return;
+    end
+    venue_mute(c, 1);
+    for (int i = 0; i < 4; i++) env.send_msg(c, 64);
+    env.wait_app();
+    for (int i = 0; i < 4000 && env.sent_end[c] != tcpm_nxt(c); i++) @(posedge env.ctl.clk);
+    env.check(env.sent_end[c] == tcpm_nxt(c), "messages sent before the flips");
+    @(negedge env.ctl.clk);
+    word = buffer_word(c, una + 8);
+    lane = int'((una + 8) & 15);
+    env.sndbuf.flip(word, 8 * lane + rng.below(8));
+    if (flips > 1) env.sndbuf.flip(word, 8 * ((lane + 1) % 16) + rng.below(8));
+    flipped = 1'b1;
+  endtask
+
+  task test_bitflip();
+    int unsigned value;
+    bit flipped;
+    env.setup();
+
+    // a single flip is corrected in the resent frame
+    env.connect(0);
+    resend_after_flips(0, 1, flipped);
+    if (!flipped) return;
+    for (int i = 0; i < 20000 && venue_stat(0, VenueStatRetransFrames) == 0; i++)
+      @(posedge env.ctl.clk);
+    env.check(venue_stat(0, VenueStatRetransFrames) > 0, "retransmission after the flip");
+    venue_mute(0, 0);
+    env.drain();
+    env.counter(CntBufCorr, value);
+    env.check(value >= 1, $sformatf("BUF_CORR %0d after a single flip", value));
+    env.counter(CntBufUncorr, value);
+    env.check(value == 0, $sformatf("BUF_UNCORR %0d after a single flip", value));
+
+    // a double flip resets the connection
+    env.connect(1);
+    resend_after_flips(1, 2, flipped);
+    env.set_takes(1, TcpmTakesRace);
+    env.expect_closed(1, CloseBufError, 100000);
+    env.tracked[1] = 1'b0;
+    env.counter(CntBufUncorr, value);
+    env.check(value == 1, $sformatf("BUF_UNCORR %0d after a double flip", value));
+    env.final_checks();
+  endtask
+
+  // a reset in mid-traffic on four connections, then traffic again
+
+  task test_reset_mid();
+    int conns[$] = '{0, 1, 2, 3};
+    env.setup();
+    foreach (conns[k]) env.connect(conns[k]);
+    env.consumer.ready_percent = 60;
+    env.app.continue_after_reset = 1'b1;
+    fork
+      traffic(conns, 200, 30, 10, 1, 300, 20, 20);
+      venue_traffic(conns, 10, 300, 50);
+      begin
+        repeat (rng.range(300, 900)) @(posedge env.ctl.clk);
+        env.reset_dut(rng.range(1, 6), 1'b1);
+      end
+    join_any
+    disable fork;
+    env.app.continue_after_reset = 1'b0;
+    env.wait_app();
+    env.setup();
+    foreach (conns[k]) begin
+      env.connect(conns[k]);
+      env.rx_exact[conns[k]] = 1'b1;
+    end
+    fork
+      traffic(conns, 100, 30, 10);
+      venue_traffic(conns, 5, 300, 100);
+    join
+    env.drain();
+    env.final_checks();
+  endtask
+
+  // back-to-back 64-byte messages on one connection: each sent once, at most one idle cycle
+
+  task test_b2b_tx();
+    int unsigned value;
+    int data_frames = 0;
+    int previous = -1;
+    env.setup();
+    env.connect(0, 32'hFFFF_FFFF, 1460, 65535, 1, 0);
+    repeat (100) @(posedge env.ctl.clk);
+    for (int i = 0; i < 64; i++) env.send_msg(0, 64);
+    env.drain();
+    foreach (env.frames[k]) begin
+      if (env.frames[k].conn != 0 || env.frames[k].length == 0 || env.frames[k].error) continue;
+      data_frames++;
+      if (previous >= 0 && data_frames > 2)
+        env.figure(3, int'(env.frames[k].start - env.frames[previous].finish - 1), $sformatf(
+                   "frame at 0x%08x", env.frames[k].seq));
+      previous = k;
+    end
+    env.check(data_frames == 64, $sformatf("64 data frames, %0d sent", data_frames));
+    env.check(venue_stat(0, VenueStatRetransFrames) == 0, "no byte sent twice");
+    env.counter(CntTxRetrans, value);
+    env.check(value == 0, $sformatf("TX_RETRANS %0d", value));
+    env.require_figure(3);
+    env.final_checks();
+  endtask
+
+  // back-to-back 64-byte received frames with m_rx ready: none dropped
+
+  task test_b2b_rx();
+    btw_tcp_tb_split_filter split;
+    int unsigned value;
+    int unsigned drops = 0;
+    env.setup();
+    env.connect(0, 32'hFFFF_FFFF, 1460, 65535, 1, 0);
+    env.rx_exact[0] = 1'b1;
+    split = new(env, 0, 10);
+    env.rx.filter = split;
+    env.venue_send(0, 4000);
+    env.drain();
+    for (int i = CntRxDropMac; i <= CntRxDropSeq; i++) begin
+      env.counter(i, value);
+      drops += value;
+    end
+    env.figure(4, int'(drops), "drops of back-to-back 64-byte frames");
+    env.rx.filter = null;
+    env.final_checks();
+  endtask
+
+  // fast retransmit under loss, with messages at full rate
+
+  task test_fast_retrans();
+    int conns[$] = '{0, 1};
+    env.setup();
+    foreach (conns[k]) begin
+      env.connect(conns[k], 32'hFFFF_FFFF, 1460, 65535, 1, 0);
+      venue_policy(conns[k], 1, 0, 15, 0, 0, 0, k + 3);
+    end
+    traffic(conns, 600, 0, 0, 64, 128, 0);
+    env.drain(1000000);
+    fast_retransmit_figure(conns);
+    env.require_figure(5);
+    env.final_checks();
+  endtask
+
+  virtual task run(string name);
+    case (name)
+      "smoke": test_smoke();
+      "spec": test_spec();
+      "endings": test_endings();
+      "faults": test_faults();
+      "full_rate": test_full_rate();
+      "lifecycle": test_lifecycle();
+      "bitflip": test_bitflip();
+      "reset_mid": test_reset_mid();
+      "b2b_tx": test_b2b_tx();
+      "b2b_rx": test_b2b_rx();
+      "fast_retrans": test_fast_retrans();
+      default: env.check(0, $sformatf("unknown test %s", name));
+    endcase
+  endtask
+endclass
