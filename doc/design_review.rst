@@ -374,3 +374,84 @@ account.
        order and sets ``STATUS.evq_overflow``.
      - host port checker (a lost event sets the status in the next cycle);
        ``unit-ctrl`` (FIFO bursts with and without losses)
+
+Order-entry TCP engine
+----------------------
+
+The TCP engine's plan was reviewed in the same way before its design, by a
+reviewer who had no part in it and got the requirements, the plan and the
+hedging engine's egress contract. Its tests are named by their ``+test=NAME``
+in the TCP regression (``make tcp-regress``), and its checkers are the bound
+checkers in ``rtl/tcp/chk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The fast path was keyed to MAX. A 64-byte message commits, and until
+       its frame ends MAX is behind NXT, so the connection unit resends the
+       same bytes as deferred data. The next message fails the fast-path
+       test, every later one follows it onto the resend path, and the wire
+       goes idle for about 960 cycles while resend reads lose every RAM cycle
+       to message writes.
+     - critical
+     - SCH, the end of the bytes handed to a frame, is owned by the transmit
+       unit and keys the fast path. Deferred data is [SCH, NXT), and SCH
+       falls back on a frame ended with the error flag. A granted message
+       keeps its slot until the wire is free. Send buffer words are 16 bytes
+       wide, written in even and read in odd cycles.
+     - ``b2b_tx`` (each message sent once, at most one idle cycle, no
+       retransmission); ``t1_fast_path``; ``full_rate`` and
+       ``fast_retrans`` (the resend figure under full-rate messages); the
+       venue's check that no good frame repeats bytes outside a
+       retransmission
+   * - T2
+     - UNA sits at byte 4 of word 0 with 512 bytes free. A 512-byte message
+       ends in word 0, which is written whole with fresh check bits, so a
+       later retransmission from UNA sends wrong bytes in a good frame.
+     - critical
+     - SPEC − UNA never exceeds the buffer less one word, so a first beat
+       waits for 512 bytes plus one word.
+     - ``t2_wrap`` (UNA at each byte offset of a word, the buffer filled
+       exactly, the segment at UNA lost and its resend checked);
+       ``buffer_full``; the top-level checker's buffer room assertion; the
+       venue's byte checks in every test
+   * - T3
+     - The host's CLOSE and a message's committing last beat act in one
+       cycle. The connection unit sees MAX = NXT = S and sends the FIN at S
+       while the message commits at S.
+     - high
+     - Close, abort and every move to CLOSED are requests to the message
+       unit, which owns NXT. It stops taking messages in the cycle it takes
+       the request, rejects an open or undecided message of the connection,
+       and answers with the final NXT, which the FIN carries.
+     - ``t3_close_race`` (CLOSE and ABORT against a committing last beat at
+       offsets −2 to +2 cycles, and CLOSE during a stretching frame);
+       ``close_mid_msg``; ``close_deferred``; the venue's check that the FIN
+       follows the last committed byte
+   * - T4
+     - The venue stops acknowledging, a connection's buffer fills, the retry
+       limit closes it, and the next message's first beat waits for space
+       forever, blocking all eight connections.
+     - high
+     - A first beat waits for space only while its connection takes
+       messages; otherwise it is accepted and the message rejected.
+       ``conn_ready`` lets an application avoid a full connection.
+     - ``t4_dead_conn`` (a muted connection reaches the retry limit, then a
+       message to it is rejected and one to another connection commits,
+       both within a bound)
+   * - T5
+     - The engine is reset in the middle of a delivered segment. The consumer
+       still holds the packet open and takes the next connection's payload as
+       its tail, under the first packet's ``tdest``.
+     - medium
+     - The first ``m_rx`` beat after reset is a lone discard beat.
+     - ``t5_rx_reset`` (reset while the consumer holds a packet open, the
+       lone discard beat, then a clean packet on another connection);
+       ``reset_mid``; ``lifecycle``
