@@ -17,6 +17,12 @@ rtl/tcp/units/btw_tcp_msg_in.sv
 rtl/tcp/units/btw_tcp_sndbuf.sv
 rtl/tcp/units/btw_tcp_tx.sv
 rtl/tcp/units/btw_tcp_rx.sv
+rtl/tcp/units/btw_tcp_conn_pkg.sv
+rtl/tcp/units/btw_tcp_conn_rr.sv
+rtl/tcp/units/btw_tcp_conn_seg.sv
+rtl/tcp/units/btw_tcp_conn_sweep.sv
+rtl/tcp/units/btw_tcp_conn_resend.sv
+rtl/tcp/units/btw_tcp_conn_out.sv
 rtl/tcp/units/btw_tcp_conn.sv
 rtl/tcp/units/btw_tcp_ctrl.sv
 rtl/tcp/btw_tcp_top.sv

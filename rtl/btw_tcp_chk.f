@@ -2,3 +2,5 @@ rtl/common/btw_fifo_bind.sv
 rtl/common/btw_fifo_chk.sv
 rtl/tcp/chk/btw_tcp_top_bind.sv
 rtl/tcp/chk/btw_tcp_top_chk.sv
+rtl/tcp/chk/btw_tcp_conn_chk.sv
+rtl/tcp/chk/btw_tcp_conn_bind.sv
