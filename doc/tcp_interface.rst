@@ -490,7 +490,9 @@ A frame matches connection c when c is not CLOSED and its IPv4 source and
 destination and TCP source and destination ports equal the remote IP, local
 IP, remote port and local port of c. When several match, the lowest wins.
 Bytes past the IPv4 total length are padding. A frame that passes these checks
-has a good verdict and counts ``RX_FRAMES``.
+has a good verdict and counts ``RX_FRAMES``, also when its segment is then
+dropped by the sequence checks (``RX_DROP_SEQ``) or the ``m_rx`` FIFO check
+(``RX_DROP_FIFO``).
 
 TCP options are skipped, except MSS in a SYN-ACK, which sets the venue's MSS
 (536 when absent). The venue's MSS limits message and segment lengths together
@@ -588,8 +590,9 @@ In every state but CLOSED and SYN-SENT, a segment is handled in this order:
 2. SYN: answered with a pure ACK and otherwise ignored.
 3. A segment without ACK is dropped.
 4. ACK: an acknowledgement number above what has been sent (MAX, and the FIN
-   once sent) is answered with a pure ACK and the segment is otherwise
-   dropped. One above UNA advances UNA. The window is updated by the rule of
+   once sent) is answered with a pure ACK and its ACK field and window are
+   ignored, while its payload and FIN are taken as usual. One above UNA
+   advances UNA. The window is updated by the rule of
    RFC 793 section 3.9 (a segment with a newer sequence number, or the same
    one and an acknowledgement number at least the last one used).
 5. Data and FIN as described under Receive.

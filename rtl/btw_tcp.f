@@ -16,6 +16,12 @@ rtl/common/btw_secded_enc.sv
 rtl/tcp/units/btw_tcp_msg_in.sv
 rtl/tcp/units/btw_tcp_sndbuf.sv
 rtl/tcp/units/btw_tcp_tx.sv
+rtl/tcp/units/btw_tcp_rx_pkg.sv
+rtl/tcp/units/btw_tcp_rx_opt.sv
+rtl/tcp/units/btw_tcp_rx_parse.sv
+rtl/tcp/units/btw_tcp_rx_seq.sv
+rtl/tcp/units/btw_tcp_rx_deliver.sv
+rtl/tcp/units/btw_tcp_rx_fifo.sv
 rtl/tcp/units/btw_tcp_rx.sv
 rtl/tcp/units/btw_tcp_conn_pkg.sv
 rtl/tcp/units/btw_tcp_conn_rr.sv

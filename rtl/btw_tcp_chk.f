@@ -4,3 +4,5 @@ rtl/tcp/chk/btw_tcp_top_bind.sv
 rtl/tcp/chk/btw_tcp_top_chk.sv
 rtl/tcp/chk/btw_tcp_conn_chk.sv
 rtl/tcp/chk/btw_tcp_conn_bind.sv
+rtl/tcp/chk/btw_tcp_rx_chk.sv
+rtl/tcp/chk/btw_tcp_rx_bind.sv

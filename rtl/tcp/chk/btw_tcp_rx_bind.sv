@@ -1,0 +1,23 @@
+bind btw_tcp_rx btw_tcp_rx_chk u_rx_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .mac_rx_tvalid(mac_rx_tvalid),
+    .mac_rx_tready(mac_rx_tready),
+    .mac_rx_tlast (mac_rx_tlast),
+    .m_rx_tdata   (m_rx_tdata),
+    .m_rx_tkeep   (m_rx_tkeep),
+    .m_rx_tvalid  (m_rx_tvalid),
+    .m_rx_tready  (m_rx_tready),
+    .m_rx_tlast   (m_rx_tlast),
+    .m_rx_tuser   (m_rx_tuser),
+    .m_rx_tdest   (m_rx_tdest),
+    .seg_valid    (seg.valid),
+    .seg          (seg.seg),
+    .count        (count),
+    .rcv_nxt      (view.rcv_nxt),
+    .ack_req      (view.ack_req),
+    .open_valid   (view.open_valid),
+    .open_conn    (view.open_conn),
+    .push         (push),
+    .fifo_free    (fifo_free)
+);
