@@ -30,5 +30,6 @@ rtl/tcp/units/btw_tcp_conn_sweep.sv
 rtl/tcp/units/btw_tcp_conn_resend.sv
 rtl/tcp/units/btw_tcp_conn_out.sv
 rtl/tcp/units/btw_tcp_conn.sv
+rtl/tcp/units/btw_tcp_ctrl_regs.sv
 rtl/tcp/units/btw_tcp_ctrl.sv
 rtl/tcp/btw_tcp_top.sv

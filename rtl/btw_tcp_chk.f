@@ -6,3 +6,7 @@ rtl/tcp/chk/btw_tcp_conn_chk.sv
 rtl/tcp/chk/btw_tcp_conn_bind.sv
 rtl/tcp/chk/btw_tcp_rx_chk.sv
 rtl/tcp/chk/btw_tcp_rx_bind.sv
+rtl/tcp/chk/btw_tcp_sndbuf_chk.sv
+rtl/tcp/chk/btw_tcp_sndbuf_bind.sv
+rtl/tcp/chk/btw_tcp_ctrl_chk.sv
+rtl/tcp/chk/btw_tcp_ctrl_bind.sv
