@@ -15,6 +15,10 @@ rtl/common/btw_secded_dec.sv
 rtl/common/btw_secded_enc.sv
 rtl/tcp/units/btw_tcp_msg_in.sv
 rtl/tcp/units/btw_tcp_sndbuf.sv
+rtl/tcp/units/btw_tcp_tx_csum.sv
+rtl/tcp/units/btw_tcp_tx_slots.sv
+rtl/tcp/units/btw_tcp_tx_sched.sv
+rtl/tcp/units/btw_tcp_tx_frame.sv
 rtl/tcp/units/btw_tcp_tx.sv
 rtl/tcp/units/btw_tcp_rx_pkg.sv
 rtl/tcp/units/btw_tcp_rx_opt.sv

@@ -10,3 +10,5 @@ rtl/tcp/chk/btw_tcp_sndbuf_chk.sv
 rtl/tcp/chk/btw_tcp_sndbuf_bind.sv
 rtl/tcp/chk/btw_tcp_ctrl_chk.sv
 rtl/tcp/chk/btw_tcp_ctrl_bind.sv
+rtl/tcp/chk/btw_tcp_tx_chk.sv
+rtl/tcp/chk/btw_tcp_tx_bind.sv
