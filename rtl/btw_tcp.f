@@ -13,6 +13,7 @@ rtl/common/btw_ram_1r1w.sv
 rtl/common/btw_ram_sp.sv
 rtl/common/btw_secded_dec.sv
 rtl/common/btw_secded_enc.sv
+rtl/tcp/units/btw_tcp_msg_wr.sv
 rtl/tcp/units/btw_tcp_msg_in.sv
 rtl/tcp/units/btw_tcp_sndbuf.sv
 rtl/tcp/units/btw_tcp_tx_csum.sv

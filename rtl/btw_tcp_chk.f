@@ -12,3 +12,5 @@ rtl/tcp/chk/btw_tcp_ctrl_chk.sv
 rtl/tcp/chk/btw_tcp_ctrl_bind.sv
 rtl/tcp/chk/btw_tcp_tx_chk.sv
 rtl/tcp/chk/btw_tcp_tx_bind.sv
+rtl/tcp/chk/btw_tcp_msg_in_chk.sv
+rtl/tcp/chk/btw_tcp_msg_in_bind.sv
