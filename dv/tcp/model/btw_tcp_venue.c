@@ -195,7 +195,7 @@ static void bytes_reserve(bytes_t *buffer, size_t length) {
   if (length <= buffer->capacity) return;
   size_t capacity = buffer->capacity ? buffer->capacity : 4096;
   while (capacity < length) capacity *= 2;
-  uint8_t *data = resize(buffer->data, capacity);
+  uint8_t *data = (uint8_t *)resize(buffer->data, capacity);
   memset(data + buffer->capacity, 0, capacity - buffer->capacity);
   buffer->data = data;
   buffer->capacity = capacity;
@@ -294,7 +294,7 @@ static int out_window(const conn_t *c) {
 static out_frame_t *build_frame(int conn, int flags, uint32_t seq, uint32_t ack, const uint8_t *payload,
                                 int length) {
   conn_t *c = &conns[conn];
-  out_frame_t *f = resize(NULL, sizeof *f);
+  out_frame_t *f = (out_frame_t *)resize(NULL, sizeof *f);
   memset(f, 0, sizeof *f);
   int options = (flags & FLAG_SYN) ? 4 : 0;
   int total = 40 + options + length;
@@ -350,7 +350,7 @@ static out_frame_t *build_frame(int conn, int flags, uint32_t seq, uint32_t ack,
 static void queue_push(out_frame_t *f, long long due) {
   if (queue_length == queue_capacity) {
     queue_capacity = queue_capacity ? 2 * queue_capacity : 64;
-    queue = resize(queue, queue_capacity * sizeof *queue);
+    queue = (out_frame_t **)resize(queue, queue_capacity * sizeof *queue);
   }
   f->due = due;
   f->serial = serial_next++;
@@ -386,7 +386,7 @@ static void send_frame(out_frame_t *f) {
 
   out_frame_t *copy = NULL;
   if (rng_hit(c, c->dup_pm)) {
-    copy = resize(NULL, sizeof *copy);
+    copy = (out_frame_t *)resize(NULL, sizeof *copy);
     memcpy(copy, f, sizeof *copy);
   }
 
@@ -661,7 +661,7 @@ static void stack_input(int conn, const segment_t *s) {
 /* policy on a segment from the engine: loss, duplication, then reordering against the
    connection's next segment */
 static void hold_segment(conn_t *c, const segment_t *s, int copies) {
-  if (!c->held_payload) c->held_payload = resize(NULL, FRAME_IN_MAX);
+  if (!c->held_payload) c->held_payload = (uint8_t *)resize(NULL, FRAME_IN_MAX);
   c->held_segment = *s;
   if (s->length > 0) memcpy(c->held_payload, s->payload, (size_t)s->length);
   c->held_segment.payload = c->held_payload;
