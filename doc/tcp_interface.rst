@@ -421,7 +421,10 @@ A held message's frame can start before its decision:
   without the error flag. An abort ends it with the error flag.
 * A stretch that reaches ``MAX_FRAME`` bytes ends the frame with the error
   flag on the beat that reaches it. A commit that comes later makes the
-  message deferred data, sent by the resend path.
+  message deferred data, sent by the resend path. ``MAX_FRAME`` limits only
+  how far a frame is stretched: a frame whose payload alone makes it longer
+  is sent whole, and ends with the error flag when its message is still
+  undecided at its last beat.
 * A decision that arrives before the frame has started either lets it go
   normally (commit) or frees its slot without sending it (abort).
 
