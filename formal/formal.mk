@@ -4,7 +4,7 @@ SBY ?= sby
 
 formal_build = $(abspath $(BUILD))/formal
 # longest first, so that make -j starts the window proof before the short ones
-formal_proofs := btw_seq_win btw_hedge_q btw_secded btw_pos_undo btw_tx_build btw_fifo
+formal_proofs := btw_seq_win btw_hedge_q btw_secded btw_pos_undo btw_tx_build btw_tcp_rx_fifo btw_fifo btw_tcp_tx_slots btw_tcp_sndbuf btw_tcp_conn_rr
 
 .PHONY: formal $(formal_proofs:%=formal-%)
 
