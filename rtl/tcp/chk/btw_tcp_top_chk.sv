@@ -11,12 +11,18 @@ module btw_tcp_top_chk
     input btw_tcp_state_e [ NumConns-1:0]               state,
     input logic                                         open_valid,
     input logic           [ConnWidth-1:0]               open_conn,
+    input logic                                         resend_valid,
+    input logic                                         resend_ready,
+    input btw_tcp_resend_e                              resend_kind,
+    input logic           [ConnWidth-1:0]               resend_conn,
     input logic                                         mac_tx_tvalid,
     input logic                                         mac_tx_tready,
     input logic                                         mac_tx_tlast
 );
 
   localparam logic [SeqWidth-1:0] SpecLimit = SeqWidth'(BufConnBytes - BufWordBytes);
+  localparam int NxtSettle = 5;
+  localparam int AgeWidth = $clog2(NxtSettle + 1);
 
   logic [NumConns-1:0] settled;
   logic in_frame;
@@ -32,6 +38,29 @@ module btw_tcp_top_chk
         else if (state[c] != StClosed) settled[c] <= 1'b1;
       end
       if (mac_tx_tvalid && mac_tx_tready) in_frame <= !mac_tx_tlast;
+    end
+  end
+
+  // cycles for which NXT has held its present value, this one included
+  logic [NumConns-1:0][SeqWidth-1:0] nxt_q;
+  logic [NumConns-1:0][AgeWidth-1:0] nxt_age_q;
+  logic [NumConns-1:0][AgeWidth-1:0] nxt_age;
+
+  always_comb begin
+    for (int c = 0; c < NumConns; c++) begin
+      if (nxt[c] != nxt_q[c]) nxt_age[c] = AgeWidth'(1);
+      else if (nxt_age_q[c] < AgeWidth'(NxtSettle)) nxt_age[c] = nxt_age_q[c] + 1'b1;
+      else nxt_age[c] = nxt_age_q[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nxt_q     <= '0;
+      nxt_age_q <= {NumConns{AgeWidth'(NxtSettle)}};
+    end else begin
+      nxt_q     <= nxt;
+      nxt_age_q <= nxt_age;
     end
   end
 
@@ -60,6 +89,13 @@ module btw_tcp_top_chk
     a_spec_room :
     assert property (@(posedge clk) disable iff (!rst_n) checked |->
         spec[c] - una[c] <= SpecLimit || fin_phase && spec[c] - una[c] == '1);
+
+    // The message unit can still be writing the last word of a commit 5
+    // cycles after its ending beat, and a resend reads in the next odd cycle.
+    a_resend_new_settled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        resend_valid && resend_ready && resend_kind == ResendNew && resend_conn == ConnWidth'(c)
+        |-> nxt_age[c] >= AgeWidth'(NxtSettle));
   end
 
   // no underrun: a frame once started is presented in every cycle to its end

@@ -124,6 +124,8 @@ module btw_tcp_msg_in
   logic commit_now;
   logic [SeqWidth-1:0] commit_nxt;
   logic decide_at_once;
+  logic decide_abort;
+  logic spec_kept;
   btw_tcp_outcome_e outcome;
 
   // stop requests
@@ -253,6 +255,8 @@ module btw_tcp_msg_in
   assign commit_nxt = decision ? msg_pos : next_pos;
   assign decide_at_once = state == GramHeld && msg_held_done && !live &&
       (stop_hit[msg_conn] || open_hit[msg_conn] || !takes[msg_conn]);
+  assign decide_abort = (((decision && outcome != MsgCommit) || held_error) && msg_held_done) ||
+      (decide_at_once && !open_hit[msg_conn]);
 
   // grammar
   always_ff @(posedge clk) begin
@@ -372,10 +376,12 @@ module btw_tcp_msg_in
       slot.done     <= 1'b0;
       slot.decide   <= 1'b0;
       slot.drop     <= 1'b0;
+      spec_kept     <= 1'b0;
     end else begin
       slot.wr_valid <= write_bytes != '0;
       slot.done <= commit_ok || hold_ok;
       slot.decide <= ((decision || held_error) && msg_held_done) || decide_at_once;
+      spec_kept <= decide_abort;
       slot.drop <= cur_claimed && (abort_end || (data_end && !commit_ok && !hold_ok));
     end
   end
@@ -410,12 +416,15 @@ module btw_tcp_msg_in
   assign view.nxt = nxt;
   assign view.takes = takes;
 
+  // An aborted held message stays in SPEC until its decide reaches the
+  // transmit unit, so SPEC and SCH roll back on the same edge.
   always_comb begin
     for (int c = 0; c < NumConns; c++) begin
       view.spec[c] = nxt[c];
       if ((state == GramBody || state == GramHeld) && msg_conn == ConnWidth'(c) && !msg_lost) begin
         view.spec[c] = msg_pos;
       end
+      if (spec_kept && msg_conn == ConnWidth'(c)) view.spec[c] = msg_pos;
     end
   end
 

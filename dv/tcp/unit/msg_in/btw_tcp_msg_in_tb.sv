@@ -190,6 +190,9 @@ module btw_tcp_msg_in_tb;
   bit decide_commit_expect;
   int held_slot;
   bit held_open;
+  int held_conn;
+  int held_epoch;
+  logic [SeqWidth-1:0] held_end;
   byte unsigned buffer[Conns][RingBytes];
   bit phase;
   bit stop_answer_due[4];
@@ -636,6 +639,9 @@ module btw_tcp_msg_in_tb;
       slot_state[s] = 3;
       held_slot = s;
       held_open = 1'b1;
+      held_conn = mm_conn;
+      held_epoch = m_epoch[mm_conn];
+      held_end = mm_first + SeqWidth'(mm_bytes.size());
     end else begin
       slot_state[s] = 2;
       slot_busy[s]  = rand_range(0, 12);
@@ -842,6 +848,12 @@ module btw_tcp_msg_in_tb;
         check(decide_commit_any || slot.decide_commit == decide_commit_expect || !decide_due,
               "decide commit flag wrong");
         check(decide_due || !slot.decide_commit, "early decide with commit");
+        // the transmit unit rolls SCH back on this edge, and SPEC must not go first
+        if (held_open && !slot.decide_commit && m_epoch[held_conn] == held_epoch) begin
+          check(view.spec[held_conn] == held_end, $sformatf(
+                "conn %0d SPEC %h at an abort decide, expected the held message's end %h",
+                held_conn, view.spec[held_conn], held_end));
+        end
         if (held_open) slot_state[held_slot] = 2;
         slot_busy[held_slot] = rand_range(0, 6);
         held_open = 1'b0;
