@@ -154,10 +154,16 @@ module btw_tcp_tx_sched
   logic [NumKinds-1:0] kind_waiting;
   logic [NumKinds-1:0][NumKinds-1:0] ahead;
   logic [NumKinds-1:0] kind_pick;
+  logic ctl_blocked;
   logic load;
 
+  // A control frame that waits on MAX keeps its turn. When its turn comes,
+  // nothing is loaded until the frame that moves MAX has left, because other
+  // kinds passing it in the meantime would break the bound.
+  assign ctl_blocked = head_from_max && max_moving[head_conn];
+
   assign kind_waiting[KindData] = |data_ok;
-  assign kind_waiting[KindCtl]  = !ctl_empty && !(head_from_max && max_moving[head_conn]);
+  assign kind_waiting[KindCtl]  = !ctl_empty;
   assign kind_waiting[KindAck]  = ack_any;
 
   always_comb begin
@@ -169,7 +175,7 @@ module btw_tcp_tx_sched
     end
   end
 
-  assign load = run && !desc_valid && |kind_waiting;
+  assign load = run && !desc_valid && |kind_waiting && !(kind_pick[KindCtl] && ctl_blocked);
   assign ctl_pop = load && kind_pick[KindCtl];
   assign pick = load && kind_pick[KindData];
   assign pick_slot = data_slot;

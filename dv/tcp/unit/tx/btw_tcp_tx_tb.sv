@@ -306,6 +306,7 @@ module btw_tcp_tx_tb;
   int previous_frame_conn = -1;
   bit previous_frame_moves_max = 1'b0;
   bit kind_waiting_prev[3];
+  bit kind_waiting_at_start[3];
 
   function automatic int conn_of_mac(input logic [47:0] mac);
     for (int c = 0; c < NumConns; c++) if (cfg[c].remote_mac == mac) return c;
@@ -358,10 +359,11 @@ module btw_tcp_tx_tb;
     end
   endfunction
 
+  // a frame counts against the kinds that were waiting when its first beat appeared
   function automatic void frame_started(input int kind);
     for (int k = 0; k < 3; k++) begin
       if (k == kind) kind_wait[k] = 0;
-      else if (kind_waiting_prev[k]) begin
+      else if (kind_waiting_at_start[k]) begin
         kind_wait[k]++;
         if (k == KindData) begin
           if (kind_wait[k] > fig_data_wait) fig_data_wait = kind_wait[k];
@@ -577,6 +579,7 @@ module btw_tcp_tx_tb;
         int c;
         in_frame = 1'b1;
         first_cycle = cycle;
+        kind_waiting_at_start = kind_waiting_prev;
         frame_ack_req = ack_req_prev;
         frame_rcv = rcv_prev;
         frame_ack_sent_before = ack_sent_prev;
@@ -1401,6 +1404,8 @@ module btw_tcp_tx_tb;
     check(fig_done_to_first <= 3 && fig_done_samples > 10, "done to first beat over 3 cycles");
     check(fig_decide_to_last <= 1 && fig_decide_samples > 5, "decision to last beat over 1 cycle");
     check(fig_kind_wait <= 2, "pure ACKs waited behind more than two frames of other kinds");
+    check(fig_ctl_wait <= 2, "control frames waited behind more than two frames of other kinds");
+    check(fig_data_wait <= 2, "data frames waited behind more than two frames of other kinds");
     check(count_frames == frames_good && count_error == frames_error, "frame counters");
     check(count_retrans == frames_retrans, "retransmission counter");
     check(count_ctl == frames_ctl + frames_ack, "control frame counter");
