@@ -75,6 +75,7 @@ static struct {
   int head;
   int count;
   int overflow;
+  int queued;
 
   /* m_rx packet being collected */
   int rx_first;
@@ -123,6 +124,7 @@ void tcpm_reset(void) {
   m.state = GRAMMAR_IDLE;
   m.head = 0;
   m.count = 0;
+  m.queued = 0;
   m.overflow = 0;
   m.rx_first = 1;
   m.rx_open = 0;
@@ -201,6 +203,7 @@ static void message_end(int aborted) {
   else
     outcome = TCPM_COMMIT;
 
+  m.queued++;
   if (m.count == QUEUE_SIZE) {
     m.overflow = 1;
     return;
@@ -358,6 +361,8 @@ int tcpm_sts_check(int conn, int outcome, unsigned seq, int length) {
 }
 
 int tcpm_sts_pending(void) { return m.count; }
+
+int tcpm_sts_queued(void) { return m.queued; }
 
 unsigned tcpm_nxt(int conn) {
   if (!valid_conn(conn)) return 0;

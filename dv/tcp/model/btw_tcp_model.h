@@ -50,6 +50,9 @@ int tcpm_sts_check(int conn, int outcome, unsigned seq, int length);
 /* expected statuses not yet observed */
 int tcpm_sts_pending(void);
 
+/* expected statuses queued since the last reset, one for each message ended so far */
+int tcpm_sts_queued(void);
+
 /* committed stream of conn: NXT, and the byte at seq (-1 outside
  * [ISS + 1, NXT)) */
 unsigned tcpm_nxt(int conn);

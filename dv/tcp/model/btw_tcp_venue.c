@@ -121,6 +121,10 @@ typedef struct {
   int refuse;
   int bad_ack;
   int mute;
+  int segment_max;
+  int overlap_left;
+  int lose_armed;
+  uint32_t lose_seq;
 
   int state;
   int closing;
@@ -156,6 +160,7 @@ typedef struct {
   view_t view;
   long long stats[NUM_STATS];
   long long fastrx_max;
+  long long fastrx_worst_cycle;
 } conn_t;
 
 static conn_t conns[NUM_CONN];
@@ -441,6 +446,10 @@ static void send_data(int conn, uint32_t seq, int length) {
 
   c->ack_due = -1;
   c->unacked_segments = 0;
+  if (c->overlap_left > 0 && length >= 4) {
+    c->overlap_left--;
+    send_frame(build_frame(conn, FLAG_ACK | FLAG_PSH, seq, c->rcv_nxt, payload, length / 2));
+  }
   send_frame(build_frame(conn, FLAG_ACK | FLAG_PSH, seq, c->rcv_nxt, payload, length));
   c->snd_nxt = seq + (uint32_t)length;
   if (seq_lt(c->snd_max, c->snd_nxt)) c->snd_max = c->snd_nxt;
@@ -457,7 +466,8 @@ static void output(int conn, int probe) {
   while (seq_lt(c->snd_nxt, end)) {
     uint32_t right = c->snd_una + (uint32_t)c->peer_window;
     int usable = seq_lt(c->snd_nxt, right) ? (int)(right - c->snd_nxt) : 0;
-    int length = min_int(min_int((int)(end - c->snd_nxt), c->peer_mss), usable);
+    int segment = c->segment_max > 0 ? min_int(c->segment_max, c->peer_mss) : c->peer_mss;
+    int length = min_int(min_int((int)(end - c->snd_nxt), segment), usable);
     if (length == 0 && probe) length = 1;
     probe = 0;
     if (length <= 0) {
@@ -682,6 +692,12 @@ static void release_segment(int conn) {
 static void policy_input(int conn, const segment_t *s) {
   conn_t *c = &conns[conn];
 
+  if (c->lose_armed && s->length > 0 && s->seq == c->lose_seq) {
+    c->lose_armed = 0;
+    c->stats[VENUE_STAT_DROPPED_IN]++;
+    return;
+  }
+
   if (rng_hit(c, c->loss_pm)) {
     c->stats[VENUE_STAT_DROPPED_IN]++;
     return;
@@ -854,7 +870,10 @@ static void check_sequence(int conn, const segment_t *s, long long first_beat_cy
       long long latency = first_beat_cycle - v->armed_cycle;
       v->armed = 0;
       c->stats[VENUE_STAT_FASTRX_COUNT]++;
-      if (latency > c->fastrx_max) c->fastrx_max = latency;
+      if (latency > c->fastrx_max) {
+        c->fastrx_max = latency;
+        c->fastrx_worst_cycle = v->armed_cycle;
+      }
     }
     c->stats[VENUE_STAT_DATA_FRAMES]++;
     if (seq_lt(s->seq, k->high)) c->stats[VENUE_STAT_RETRANS_FRAMES]++;
@@ -1035,6 +1054,7 @@ void venue_reset(void) {
     c->ack_due = -1;
     c->time_wait_due = -1;
     c->fastrx_max = -1;
+    c->fastrx_worst_cycle = -1;
   }
   memset(unmatched_stats, 0, sizeof unmatched_stats);
   for (size_t i = 0; i < queue_length; i++) free(queue[i]);
@@ -1079,6 +1099,10 @@ void venue_conn(int conn, unsigned long long venue_mac, unsigned long long engin
   memset(&c->view, 0, sizeof c->view);
   memset(c->stats, 0, sizeof c->stats);
   c->fastrx_max = -1;
+  c->fastrx_worst_cycle = -1;
+  c->segment_max = 0;
+  c->overlap_left = 0;
+  c->lose_armed = 0;
 }
 
 void venue_policy(int conn, int ack_every, int ack_delay, int loss_pm, int dup_pm, int reorder_pm, int corrupt_pm,
@@ -1309,6 +1333,35 @@ void venue_mute(int conn, int mute) {
     free(c->held_out);
     c->held_out = NULL;
   }
+}
+
+void venue_segment(int conn, int max_payload) {
+  if (conn < 0 || conn >= NUM_CONN) return;
+  conns[conn].segment_max = max_payload > 0 ? max_payload : 0;
+}
+
+void venue_overlap(int conn, int count) {
+  if (conn < 0 || conn >= NUM_CONN) return;
+  conns[conn].overlap_left = count > 0 ? count : 0;
+}
+
+void venue_lose(int conn, unsigned seq) {
+  if (conn < 0 || conn >= NUM_CONN) return;
+  conns[conn].lose_armed = 1;
+  conns[conn].lose_seq = seq;
+}
+
+long long venue_fastrx_worst_cycle(int conn) {
+  long long best = -1;
+  long long cycle = -1;
+  for (int n = 0; n < NUM_CONN; n++) {
+    if (conn >= 0 && conn < NUM_CONN && conn != n) continue;
+    if (conns[n].fastrx_max > best) {
+      best = conns[n].fastrx_max;
+      cycle = conns[n].fastrx_worst_cycle;
+    }
+  }
+  return cycle;
 }
 
 int venue_state(int conn) { return conn >= 0 && conn < NUM_CONN ? conns[conn].state : VENUE_CLOSED; }

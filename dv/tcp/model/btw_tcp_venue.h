@@ -81,6 +81,19 @@ void venue_refuse(int conn, int refuse, int bad_ack);
 /* stop or resume acknowledging conn altogether (the retry limit test) */
 void venue_mute(int conn, int mute);
 
+/* the venue's own data segments of conn: at most max_payload bytes each (0 for the engine's
+ * MSS), sent back to back as the window allows */
+void venue_segment(int conn, int max_payload);
+/* each of the next count data segments of conn is preceded by its first half on its own, so
+ * the whole segment overlaps bytes that the engine has already taken */
+void venue_overlap(int conn, int count);
+/* the next good data segment from the engine on conn that starts at seq is lost on its way to
+ * the venue, after its checks (counted in VENUE_STAT_DROPPED_IN) */
+void venue_lose(int conn, unsigned seq);
+/* the cycle of the third duplicate ACK's tlast beat for the largest fast retransmit latency of
+ * conn (any connection when conn is outside 0 to 7), -1 if none */
+long long venue_fastrx_worst_cycle(int conn);
+
 int venue_state(int conn);
 /* the reassembled byte stream from the engine: its length and byte i, the
  * byte at sequence number ISS + 1 + i of the engine's connection */

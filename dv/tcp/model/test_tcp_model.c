@@ -495,8 +495,11 @@ static void test_reset_skip(void) {
   tcpm_reset();
   establish(1, 40, 1460);
   stalled(pack(bytes, 3), 0x07, 1, 0, 1);
+  CHECK_EQ("nothing queued before the held beat moves", tcpm_sts_queued(), 0);
   beat(pack(bytes, 3), 0x07, 1, 0, 1);
+  CHECK_EQ("held beat queued as a message", tcpm_sts_queued(), 1);
   expect_status("beat held over the skip", 1, TCPM_COMMIT, 41, 3);
+  CHECK_EQ("queued count kept after the check", tcpm_sts_queued(), 1);
 
   /* a message cut by reset leaves nothing behind */
   establish(2, 90, 1460);
@@ -504,6 +507,7 @@ static void test_reset_skip(void) {
   message(2, bytes, 8, END_HOLD);
   tcpm_reset();
   CHECK_EQ("reset empties the statuses", tcpm_sts_pending(), 0);
+  CHECK_EQ("reset clears the queued count", tcpm_sts_queued(), 0);
   CHECK_EQ("reset clears counters", tcpm_count(TCPM_CNT_MSG_GRAMMAR), 0);
   CHECK_EQ("reset closes connections", tcpm_committed(1, 41), -1);
   establish(2, 90, 1460);

@@ -417,6 +417,7 @@ static void test_fast_retransmit(void) {
   CHECK_EQ("resend of the hole", send_data_at(p, base + 300, 100, third + 40), 0);
   CHECK_EQ("fast retransmit measured", venue_stat(0, VENUE_STAT_FASTRX_COUNT), 1);
   CHECK_EQ("fast retransmit latency", venue_stat(0, VENUE_STAT_FASTRX_MAX), 40);
+  CHECK_EQ("fast retransmit worst case cycle", venue_fastrx_worst_cycle(0), third);
   expect_ack("ACK at once when the hole fills", base + 400, 8192);
 
   for (int i = 0; i < 3; i++) {
@@ -626,6 +627,67 @@ static void test_venue_data(void) {
   CHECK_EQ("engine ACK of everything", send_ack(p), 0);
   cycle += 30000;
   expect_none("no retransmission after the ACK");
+}
+
+static void test_segment_controls(void) {
+  got_t g;
+  peer_t *p = peer_setup(6, 0x0000FFF0u, 8192, 0);
+  uint32_t base = p->iss + 1;
+  uint32_t start = p->venue_iss + 1;
+  int errors = venue_errors();
+
+  establish(p);
+
+  /* small segments back to back, each acknowledged as the engine takes it */
+  venue_segment(6, 10);
+  for (int i = 0; i < 25; i++) venue_app_send(6, i);
+  for (int i = 0; i < 3; i++) {
+    CHECK_EQ("small segment present", take(&g), 1);
+    CHECK_EQ("small segment seq", g.seq, start + 10 * (uint32_t)i);
+    CHECK_EQ("small segment length", g.payload_length, i < 2 ? 10 : 5);
+    p->rcv_nxt = g.seq + (uint32_t)g.payload_length;
+    CHECK_EQ("ACK of a small segment", send_ack(p), 0);
+  }
+  expect_none("small segments: nothing more");
+  venue_segment(6, 0);
+
+  /* an overlapping pair: the first half, then the whole segment */
+  venue_overlap(6, 1);
+  for (int i = 0; i < 40; i++) venue_app_send(6, i);
+  CHECK_EQ("overlap head present", take(&g), 1);
+  CHECK_EQ("overlap head seq", g.seq, start + 25);
+  CHECK_EQ("overlap head length", g.payload_length, 20);
+  p->rcv_nxt = start + 45;
+  CHECK_EQ("ACK of the overlap head", send_ack(p), 0);
+  CHECK_EQ("overlapping segment present", take(&g), 1);
+  CHECK_EQ("overlapping segment seq", g.seq, start + 25);
+  CHECK_EQ("overlapping segment length", g.payload_length, 40);
+  p->rcv_nxt = start + 65;
+  CHECK_EQ("ACK of the overlapping segment", send_ack(p), 0);
+  expect_none("overlap: nothing more");
+
+  /* an ACK beyond what the venue gave is still reported */
+  p->rcv_nxt = start + 66;
+  CHECK_EQ("ACK beyond the venue's bytes", send_ack(p), 1);
+  check_text("ACK beyond the venue's bytes", "venue bytes given");
+  expect_ack("ACK beyond the venue's bytes answered", base, 8192);
+  p->rcv_nxt = start + 65;
+
+  /* a segment lost on its way, after its checks */
+  commit(6, 100);
+  int dropped = venue_stat(6, VENUE_STAT_DROPPED_IN);
+  venue_lose(6, base);
+  CHECK_EQ("lost segment checked", send_data(p, base, 50), 0);
+  CHECK_EQ("lost segment counted", venue_stat(6, VENUE_STAT_DROPPED_IN), dropped + 1);
+  expect_none("lost segment not answered");
+  CHECK_EQ("segment after the lost one", send_data(p, base + 50, 50), 0);
+  expect_ack("duplicate ACK at the lost segment", base, 8192);
+  CHECK_EQ("resend of the lost segment", send_data(p, base, 50), 0);
+  expect_ack("ACK once the hole fills", base + 50, 8192);
+  CHECK_EQ("second copy of the later segment", send_data(p, base + 50, 50), 0);
+  expect_ack("ACK of everything", base + 100, 8192);
+  expect_stream("stream after the loss", 6, 100);
+  CHECK_EQ("segment controls: venue errors", venue_errors(), errors + 1);
 }
 
 static void test_window(void) {
@@ -860,6 +922,7 @@ int main(void) {
   test_refuse();
   test_mute();
   test_tag();
+  test_segment_controls();
   CHECK_EQ("frames counted on connection 0", venue_stat(0, VENUE_STAT_FRAMES_IN) > 20, 1);
   CHECK_EQ("frames given counted", venue_stat(-1, VENUE_STAT_FRAMES_OUT) > 20, 1);
   test_policy();

@@ -15,6 +15,7 @@ module tcp_tb;
   btw_tcp_tb_axis_if m_rx (.clk(clk));
   btw_tcp_tb_axil_if axil (.clk(clk));
   btw_tcp_tb_buf_if sndbuf ();
+  btw_tcp_tb_cover u_cover ();
 
   btw_tcp_outcome_e outcome;
   assign sts.outcome = outcome;

@@ -12,6 +12,10 @@ class btw_tcp_tb_app;
   bit                        continue_after_reset;
   int                        sent;
   int                        queued;
+  // the model's count of ended messages just before the last beat moved
+  int                        ended_before;
+  longint                    last_decision      = -1;
+  longint                    reset_cycle        = -1;
 
   function new(virtual btw_tcp_tb_axis_if vif, virtual btw_tcp_tb_ctl_if ctl, btw_tcp_tb_env env,
                btw_tcp_tb_rng rng);
@@ -34,6 +38,7 @@ class btw_tcp_tb_app;
   function void on_reset();
     btw_tcp_tb_msg msg;
     generation++;
+    reset_cycle = ctl.cycle;
     if (!continue_after_reset) begin
       while (queue.try_get(msg)) begin
       end
@@ -90,12 +95,14 @@ class btw_tcp_tb_app;
     vif.tuser  = user;
     vif.tdest  = 3'(msg.conn);
     forever begin
+      ended_before = tcpm_sts_queued();
       @(posedge ctl.clk);
       if (generation != start_generation && !continue_after_reset) break;
       if (vif.tready === 1'b1 && ctl.rst_n === 1'b1) begin
         moved_cycle = ctl.cycle;
         break;
       end
+      @(negedge ctl.clk);
     end
     @(negedge ctl.clk);
     drive_idle();
@@ -116,7 +123,10 @@ class btw_tcp_tb_app;
       int gap = (b > 0 && msg.gap_percent > 0 && rng.chance(msg.gap_percent)) ? rng.range(1, 3) : 0;
       beat_value(msg, b, data, keep, last, user);
       send_beat(msg, data, keep, last, user, gap, moved);
-      if (generation != start_generation) return;
+      if (generation != start_generation) begin
+        cut_tail(msg, moved);
+        return;
+      end
       if (b == 0) begin
         msg.first_cycle = moved;
         if (!msg.lone) env.msg_started(msg);
@@ -133,14 +143,33 @@ class btw_tcp_tb_app;
       int extra = rng.range(1, 3);
       for (int b = 0; b <= extra; b++) begin
         send_beat(msg, rng.next64(), 8'hFF, b == extra, 2'b00, 0, moved);
-        if (generation != start_generation) return;
+        if (generation != start_generation) begin
+          cut_tail(msg, moved);
+          return;
+        end
       end
       return;
     end
     send_beat(msg, 64'h0, 8'h00, 1'b1, {1'b0, !msg.decide_commit}, msg.decide_delay, moved);
-    if (generation != start_generation) return;
+    if (generation != start_generation) begin
+      cut_tail(msg, moved);
+      return;
+    end
     msg.decision_cycle = moved;
+    last_decision = moved;
+    if (env.trace)
+      $display("trace %0d: decision conn %0d commit %0b", moved, msg.conn, msg.decide_commit);
   endtask
+
+  // the beat held over a reset moved after it; when it ended a message of its own (a tlast
+  // beat that ends the skip), that message takes the next status
+  function void cut_tail(btw_tcp_tb_msg msg, longint moved);
+    btw_tcp_tb_msg tail;
+    if (moved <= reset_cycle || tcpm_sts_queued() == ended_before) return;
+    tail = new();
+    tail.conn = msg.conn;
+    env.order.push_back(tail);
+  endfunction
 
   task run();
     drive_idle();
@@ -178,9 +207,18 @@ class btw_tcp_tb_consumer;
     this.rng = rng;
   endfunction
 
+  // a reset ends every transfer, so a held beat may go; the packet stays open for the discard beat
+  function void on_reset();
+    held = 1'b0;
+  endfunction
+
   function void sample();
     logic [76:0] now_beat = {vif.tdata, vif.tkeep, vif.tlast, vif.tuser[0], vif.tdest};
     int failure;
+    if (ctl.rst_n !== 1'b1) begin
+      held = 1'b0;
+      return;
+    end
     if (held) begin
       env.check(vif.tvalid === 1'b1, "m_rx tvalid dropped before its beat moved");
       env.check(now_beat === held_beat, "m_rx beat changed before it moved");

@@ -22,36 +22,6 @@ class btw_tcp_tb_fail_filter extends btw_tcp_tb_rx_filter;
   endfunction
 endclass
 
-// the first part of a venue data segment on its own, then the whole segment
-class btw_tcp_tb_overlap_filter extends btw_tcp_tb_rx_filter;
-  btw_tcp_tb_env env;
-  int            conn;
-  int            left;
-
-  function new(btw_tcp_tb_env env, int conn, int left);
-    this.env = env;
-    this.conn = conn;
-    this.left = left;
-  endfunction
-
-  virtual function void apply(btw_tcp_tb_frame frame, ref btw_tcp_tb_frame out[$]);
-    if (left > 0 && frame.conn == conn && frame.payload_length >= 4 &&
-        frame.verdict == VerdictGood && !frame.flags[FlagSyn] && !frame.flags[FlagFin]) begin
-      btw_tcp_tb_frame head = new();
-      byte unsigned payload[$];
-      for (int i = 0; i < frame.payload_length / 2; i++)
-      payload.push_back(frame.data[frame.payload_offset+i]);
-      head.build(env.venue_mac(conn), env.engine_mac(conn), env.tag_enable[conn], 100 + conn,
-                 frame.src_ip, frame.dst_ip, frame.src_port, frame.dst_port, frame.seq,
-                 frame.ack, frame.flags, frame.window, payload);
-      head.conn = conn;
-      out.push_back(head);
-      left--;
-    end
-    out.push_back(frame);
-  endfunction
-endclass
-
 class btw_tcp_tb_corner_tests extends btw_tcp_tb_tests;
   function new(btw_tcp_tb_env env);
     super.new(env);
@@ -84,6 +54,7 @@ class btw_tcp_tb_corner_tests extends btw_tcp_tb_tests;
   // T1: back-to-back messages on the fast path, each once, and fast retransmits under them
   task test_t1_fast_path();
     test_b2b_tx();
+    env.reset_dut(8);
     test_fast_retrans();
   endtask
 
@@ -104,8 +75,7 @@ class btw_tcp_tb_corner_tests extends btw_tcp_tb_tests;
       env.check(una[3:0] == 4'(offset), $sformatf("UNA 0x%08x at offset %0d of its word", una,
                                                  offset));
       venue_mute(c, 1);
-      env.lose_seq[c] = una;
-      env.lose_armed[c] = 1'b1;
+      venue_lose(c, una);
       foreach (lengths[k]) env.send_msg(c, lengths[k]);
       env.wait_app();
       repeat (50) @(posedge env.ctl.clk);
@@ -136,13 +106,18 @@ class btw_tcp_tb_corner_tests extends btw_tcp_tb_tests;
         env.app.push(msg);
         begin
           repeat (attempt % 12) @(negedge env.ctl.clk);
-          env.host.write(RegCommand, {22'h0, use_abort ? CmdAbort : CmdClose, 5'h0, 3'(c)}, resp);
+          // address and data together in the first sweep, so its offsets step one cycle apiece
+          env.host.write(RegCommand, {22'h0, use_abort ? CmdAbort : CmdClose, 5'h0, 3'(c)}, resp,
+                         attempt < 12 ? 0 : 99);
         end
       join
       env.wait_app();
       if (msg.last_cycle >= 0) begin
         int offset = int'(env.host.command_applied - msg.last_cycle);
         offsets[offset] = 1;
+        if (env.trace)
+          $display("trace %0d: attempt %0d command applied %0d cycles from the last beat",
+                   env.ctl.cycle, attempt, offset);
       end
       for (int i = 0; i < 100; i++) @(posedge env.ctl.clk);
       env.set_takes(c, TcpmTakesNo);
@@ -283,19 +258,19 @@ class btw_tcp_tb_corner_tests extends btw_tcp_tb_tests;
 
   // a segment that overlaps the next expected byte
   task test_overlap();
-    btw_tcp_tb_overlap_filter overlap;
+    int frames;
     env.setup();
     env.connect(0);
     env.rx_exact[0] = 1'b1;
-    overlap = new(env, 0, 20);
-    env.rx.filter = overlap;
+    frames = venue_stat(0, VenueStatFramesOut);
+    venue_overlap(0, 20);
     for (int i = 0; i < 20; i++) begin
       env.venue_send(0, rng.range(8, 300));
       repeat (200) @(posedge env.ctl.clk);
     end
     env.drain();
-    env.rx.filter = null;
-    env.check(overlap.left == 0, "overlapping segments sent");
+    env.check(venue_stat(0, VenueStatFramesOut) - frames >= 40, $sformatf(
+              "overlapping segments sent (%0d frames)", venue_stat(0, VenueStatFramesOut) - frames));
     env.final_checks();
   endtask
 

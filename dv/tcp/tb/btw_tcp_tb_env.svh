@@ -22,6 +22,7 @@ class btw_tcp_tb_env;
   int                        failed;
   int                        reported;
   bit                        monitors_on          = 1'b1;
+  bit                        trace                = 1'b0;
 
   // connections as configured and as the model was told
   int unsigned               iss                  [8];
@@ -36,10 +37,9 @@ class btw_tcp_tb_env;
   int                        rx_sent              [8];
   bit                        rx_exact             [8];
   int                        last_window          [8];
-  bit                        lose_armed           [8];
-  int unsigned               lose_seq             [8];
   int                        max_frame            = 1514;
   int                        tick                 = 32;
+  int                        tick_after_reset     = 390;
   int                        rto_init             = 24;
   int                        rto_max              = 256;
   int                        retry_limit          = 6;
@@ -88,6 +88,7 @@ class btw_tcp_tb_env;
     tx = new(mac_tx_vif, ctl, this, tx_rng);
     rx = new(mac_rx_vif, ctl, this);
     host = new(axil, ctl, this, host_rng);
+    trace = $test$plusargs("trace");
     tcpm_reset();
     venue_reset();
   endfunction
@@ -133,14 +134,19 @@ class btw_tcp_tb_env;
   // messages and their statuses
 
   function void msg_started(btw_tcp_tb_msg msg);
+    if (trace) $display("trace %0d: first beat conn %0d", ctl.cycle, msg.conn);
     order.push_back(msg);
     messages.push_back(msg);
   endfunction
 
   function void msg_last_beat(btw_tcp_tb_msg msg);
+    if (trace)
+      $display("trace %0d: last beat conn %0d length %0d ending %0d", ctl.cycle, msg.conn,
+               msg.data.size(), msg.ending);
     msg.ready_always = tx.ready_percent >= 100 && tx.stall_left == 0;
     msg.wire_idle = !tx.in_frame;
     msg.window_open = !window_changed[msg.conn] && venue_window[msg.conn] >= 8192;
+    msg.conn_takes = takes[msg.conn] == TcpmTakesYes;
     msg.sent_end = sent_end[msg.conn];
   endfunction
 
@@ -167,6 +173,9 @@ class btw_tcp_tb_env;
     msg = order.pop_front();
     check(msg.conn == conn, $sformatf("status for connection %0d, message sent to %0d", conn,
                                       msg.conn));
+    if (trace)
+      $display("trace %0d: status conn %0d outcome %0d seq 0x%08x length %0d", ctl.cycle, conn,
+               outcome, sts_vif.seq, sts_vif.length);
     msg.status_seen = 1'b1;
     msg.outcome = outcome;
     msg.seq = sts_vif.seq;
@@ -211,9 +220,22 @@ class btw_tcp_tb_env;
     end
     frames.push_back(r);
     if (frames.size() > 200000) void'(frames.pop_front());
+    if (trace)
+      $display("trace %0d: frame conn %0d seq 0x%08x ack 0x%08x flags 0x%02x payload %0d bytes %0d error %0b from %0d last %0d",
+               finish, r.conn, r.seq, r.ack, r.flags, r.length, f.data.size(), f.mac_error, start,
+               last_presented);
 
-    check(f.data.size() <= max_frame, $sformatf(
-          "frame of %0d bytes beyond MAX_FRAME %0d", f.data.size(), max_frame));
+    // only a stretched frame is held to MAX_FRAME, and one that reaches it ends there in error
+    if (parsed && f.data.size() > natural_length(f)) begin
+      int limit = (max_frame + 7) / 8 * 8;
+      check(f.data.size() <= limit, $sformatf(
+            "stretched frame of %0d bytes beyond MAX_FRAME %0d", f.data.size(), max_frame));
+      // a commit accepted by the time the beat reaching MAX_FRAME is presented may still end it
+      if (f.data.size() >= max_frame && !f.mac_error)
+        check(app.last_decision >= start && app.last_decision <= last_presented, $sformatf(
+              "stretched frame of %0d bytes reached MAX_FRAME %0d without the error flag (decision at %0d, last beat presented at %0d)",
+              f.data.size(), max_frame, app.last_decision, last_presented));
+    end
     if (!f.mac_error) begin
       check(f.data.size() >= 60, $sformatf("good frame of %0d bytes", f.data.size()));
       check(parsed && f.verdict == VerdictGood && r.conn >= 0, $sformatf(
@@ -243,16 +265,16 @@ class btw_tcp_tb_env;
           sent_end[r.conn] = f.seq + f.payload_length;
       end
     end
-    // a frame lost on its way to the venue
-    if (parsed && r.conn >= 0 && !f.mac_error && lose_armed[r.conn] && f.seq == lose_seq[r.conn] &&
-        f.payload_length > 0) begin
-      lose_armed[r.conn] = 1'b0;
-      return;
-    end
     foreach (f.data[i]) venue_tx_byte(int'(f.data[i]));
     failures = venue_tx_end(int'(f.mac_error), start);
     venue_failures += failures;
     check(failures == 0, $sformatf("venue check of a frame: %s", venue_error_text()));
+  endfunction
+
+  // the datagram padded to 60 bytes, where a stretch would begin
+  function int natural_length(btw_tcp_tb_frame f);
+    int length = f.ip_offset + f.ip_total;
+    return length < 60 ? 60 : length;
   endfunction
 
   // frames to the engine
@@ -267,11 +289,13 @@ class btw_tcp_tb_env;
   task reset_dut(int cycles = 8, bit access = 1'b0);
     @(negedge ctl.clk);
     ctl.rst_n = 1'b0;
+    if (trace) $display("trace %0d: reset", ctl.cycle);
     tcpm_reset();
     venue_reset();
     app.on_reset();
     rx.on_reset();
     tx.on_reset();
+    consumer.on_reset();
     order.delete();
     events.delete();
     foreach (takes[c]) begin
@@ -281,6 +305,7 @@ class btw_tcp_tb_env;
       rx_sent[c] = 0;
     end
     max_frame = 1514;
+    tick_after_reset = 390;
     repeat (cycles) @(negedge ctl.clk);
     ctl.rst_n = 1'b1;
     if (access) first_cycle_access();
@@ -298,6 +323,7 @@ class btw_tcp_tb_env;
           "ID read presented in the first cycle after reset: 0x%08x resp %0d", data, read_resp));
     check(write_resp == 0, "TICK write presented in the first cycle after reset");
     reg_expect(RegTick, tick);
+    tick_after_reset = tick;
   endtask
 
   // host port
@@ -338,7 +364,7 @@ class btw_tcp_tb_env;
   // global settings after a reset
   task setup();
     reg_expect(RegId, IdValue);
-    reg_expect(RegTick, 390, 32'hFFFF, " (TICK after reset)");
+    reg_expect(RegTick, tick_after_reset, 32'hFFFF, " (TICK after reset)");
     reg_expect(RegMaxFrame, 1514, 32'h3FFF, " (MAX_FRAME after reset)");
     reg_write(RegTick, tick);
     reg_write(RegIrqEnable, 32'h1);
@@ -610,6 +636,8 @@ class btw_tcp_tb_env;
             length));
       for (int i = 0; i < length && i < venue_stream_len(c); i++) begin
         int want = tcpm_committed(c, iss[c] + 1 + i);
+        // bytes older than the model keeps were checked frame by frame when they were sent
+        if (want == -2) continue;
         if (venue_stream_byte(c, i) != want) begin
           if (mismatches++ == 0)
             check(0, $sformatf(
@@ -729,7 +757,9 @@ class btw_tcp_tb_env;
       if (!m.status_seen || m.grammar != GrammarNone || m.ending == EndAbort) continue;
       f = first_frame_after(m.last_cycle);
       if (f < 0) continue;
-      clear = m.ready_always && m.wire_idle && m.window_open && m.sent_end == m.seq &&
+      // a message that races a close is not granted the fast path, so it has no figure
+      clear = m.ready_always && m.wire_idle && m.window_open && m.conn_takes &&
+          m.sent_end == m.seq &&
           frames[f].conn == m.conn && frames[f].seq == m.seq && frames[f].length == m.length;
       if (clear && m.ending == EndCommit && m.outcome == MsgCommit)
         figure(0, int'(frames[f].start - m.last_cycle), $sformatf(

@@ -31,6 +31,7 @@ package btw_tcp_tb_pkg;
     input int length
   );
   import "DPI-C" function int tcpm_sts_pending();
+  import "DPI-C" function int tcpm_sts_queued();
   import "DPI-C" function int unsigned tcpm_nxt(input int conn);
   import "DPI-C" function int tcpm_committed(
     input int conn,
@@ -105,6 +106,19 @@ package btw_tcp_tb_pkg;
     input int conn,
     input int mute
   );
+  import "DPI-C" function void venue_segment(
+    input int conn,
+    input int max_payload
+  );
+  import "DPI-C" function void venue_overlap(
+    input int conn,
+    input int count
+  );
+  import "DPI-C" function void venue_lose(
+    input int conn,
+    input int unsigned seq
+  );
+  import "DPI-C" function longint venue_fastrx_worst_cycle(input int conn);
   import "DPI-C" function int venue_state(input int conn);
   import "DPI-C" function int venue_stream_len(input int conn);
   import "DPI-C" function int venue_stream_byte(

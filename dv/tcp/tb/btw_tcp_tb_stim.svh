@@ -50,6 +50,7 @@ class btw_tcp_tb_msg;
   bit           ready_always;
   bit           wire_idle;
   bit           window_open;
+  bit           conn_takes;
   int unsigned  sent_end;
   bit           status_seen;
   int           outcome            = -1;

@@ -1,37 +1,3 @@
-// splits the venue's data segments of one connection into segments of a few bytes
-class btw_tcp_tb_split_filter extends btw_tcp_tb_rx_filter;
-  btw_tcp_tb_env env;
-  int            conn;
-  int            piece;
-
-  function new(btw_tcp_tb_env env, int conn, int piece);
-    this.env = env;
-    this.conn = conn;
-    this.piece = piece;
-  endfunction
-
-  virtual function void apply(btw_tcp_tb_frame frame, ref btw_tcp_tb_frame out[$]);
-    byte unsigned payload[$];
-    if (frame.conn != conn || frame.payload_length <= piece || frame.mac_error ||
-        frame.verdict != VerdictGood || frame.flags[FlagSyn] || frame.flags[FlagFin]) begin
-      out.push_back(frame);
-      return;
-    end
-    for (int start = 0; start < frame.payload_length; start += piece) begin
-      btw_tcp_tb_frame f = new();
-      payload.delete();
-      for (int i = start; i < start + piece && i < frame.payload_length; i++)
-      payload.push_back(frame.data[frame.payload_offset+i]);
-      f.build(env.venue_mac(conn), env.engine_mac(conn), env.tag_enable[conn], 100 + conn,
-              frame.src_ip, frame.dst_ip, frame.src_port, frame.dst_port, frame.seq + start,
-              frame.ack, frame.flags, frame.window, payload);
-      f.conn = conn;
-      f.from_venue = start + piece >= frame.payload_length;
-      out.push_back(f);
-    end
-  endfunction
-endclass
-
 class btw_tcp_tb_tests;
   btw_tcp_tb_env env;
   btw_tcp_tb_rng rng;
@@ -84,10 +50,24 @@ class btw_tcp_tb_tests;
 
   function void fast_retransmit_figure(int conns[$]);
     foreach (conns[k]) begin
-      if (venue_stat(conns[k], VenueStatFastrxCount) > 0)
+      if (venue_stat(conns[k], VenueStatFastrxCount) > 0) begin
+        longint third = venue_fastrx_worst_cycle(conns[k]);
+        longint resend = third + venue_stat(conns[k], VenueStatFastrxMax);
+        int ahead = 0;
+        int busy = 0;
+        // frames on the wire between the third duplicate ACK and the resend
+        foreach (env.frames[i]) begin
+          if (env.frames[i].finish < third || env.frames[i].start >= resend) continue;
+          ahead++;
+          busy += int'((env.frames[i].finish < resend ? env.frames[i].finish : resend - 1) -
+                       (env.frames[i].start > third ? env.frames[i].start : third) + 1);
+        end
+        $display("fast retransmit worst case, connection %0d: %0d cycles, third duplicate ACK at %0d, %0d frames on the wire for %0d cycles before the resend",
+                 conns[k], venue_stat(conns[k], VenueStatFastrxMax), third, ahead, busy);
         env.figure(5, venue_stat(conns[k], VenueStatFastrxMax), $sformatf(
                    "connection %0d, %0d fast retransmits", conns[k],
                    venue_stat(conns[k], VenueStatFastrxCount)));
+      end
     end
   endfunction
 
@@ -223,8 +203,8 @@ class btw_tcp_tb_tests;
     env.drain();
     env.abort(3);
     env.expect_closed(3, CloseHostAbort);
-    for (int i = 0; i < 2000 && venue_state(3) != VenueClosed; i++) @(posedge env.ctl.clk);
-    env.check(venue_state(3) == VenueClosed, "venue closed by the RST");
+    for (int i = 0; i < 2000 && venue_state(3) != VenueListen; i++) @(posedge env.ctl.clk);
+    env.check(venue_state(3) == VenueListen, "venue back in LISTEN after the RST");
 
     // the retry limit
     env.connect(4);
@@ -342,15 +322,19 @@ class btw_tcp_tb_tests;
     foreach (conns[k]) env.connect(conns[k]);
     env.consumer.ready_percent = 60;
     env.app.continue_after_reset = 1'b1;
+    traffic(conns, 200, 30, 10, 1, 300, 20, 20);
+    // the venue's chunks stop at the reset; the outer fork keeps the disable away from the
+    // environment's own processes
     fork
-      traffic(conns, 200, 30, 10, 1, 300, 20, 20);
-      venue_traffic(conns, 10, 300, 50);
       begin
+        fork
+          venue_traffic(conns, 10, 300, 50);
+        join_none
         repeat (rng.range(300, 900)) @(posedge env.ctl.clk);
+        disable fork;
         env.reset_dut(rng.range(1, 6), 1'b1);
       end
-    join_any
-    disable fork;
+    join
     env.app.continue_after_reset = 1'b0;
     env.wait_app();
     env.setup();
@@ -396,22 +380,21 @@ class btw_tcp_tb_tests;
   // back-to-back 64-byte received frames with m_rx ready: none dropped
 
   task test_b2b_rx();
-    btw_tcp_tb_split_filter split;
     int unsigned value;
     int unsigned drops = 0;
     env.setup();
     env.connect(0, 32'hFFFF_FFFF, 1460, 65535, 1, 0);
     env.rx_exact[0] = 1'b1;
-    split = new(env, 0, 10);
-    env.rx.filter = split;
+    venue_segment(0, 10);
     env.venue_send(0, 4000);
     env.drain();
+    env.check(venue_stat(0, VenueStatFramesOut) >= 400, $sformatf(
+              "%0d frames given to the engine", venue_stat(0, VenueStatFramesOut)));
     for (int i = CntRxDropMac; i <= CntRxDropSeq; i++) begin
       env.counter(i, value);
       drops += value;
     end
     env.figure(4, int'(drops), "drops of back-to-back 64-byte frames");
-    env.rx.filter = null;
     env.final_checks();
   endtask
 
