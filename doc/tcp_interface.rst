@@ -26,6 +26,7 @@ every AXI4-Lite ready and valid output are low. Reset leaves every connection
 CLOSED with its configuration zero, both payload slots and the ``m_rx`` FIFO
 empty, the event queue empty, every counter zero and ``TICK`` at 390.
 
+A beat presented in a cycle in which ``rst_n`` is sampled low does not move.
 A reset in mid-traffic discards everything in flight. A frame cut on the MAC
 transmit port is ended by the MAC as an underrun. On ``s_msg`` and on the MAC
 receive stream the engine ignores beats after reset until a cycle without
@@ -421,7 +422,9 @@ A held message's frame can start before its decision:
   without the error flag. An abort ends it with the error flag.
 * A stretch that reaches ``MAX_FRAME`` bytes ends the frame with the error
   flag on the beat that reaches it. A commit that comes later makes the
-  message deferred data, sent by the resend path. ``MAX_FRAME`` limits only
+  message deferred data, sent by the resend path. A commit accepted no later
+  than the cycle in which the beat reaching ``MAX_FRAME`` is presented may
+  end that frame without the error flag. ``MAX_FRAME`` limits only
   how far a frame is stretched: a frame whose payload alone makes it longer
   is sent whole, and ends with the error flag when its message is still
   undecided at its last beat.
@@ -899,7 +902,9 @@ Figures
    * - back-to-back 64-byte received frames, ``m_rx`` ready
      - none dropped
    * - third duplicate ACK's verdict (its ``tlast`` beat) to the first beat of
-       the resend frame, wire idle, also under full-rate message writes
+       the resend frame, with no other frame on ``mac_tx`` in between, also
+       while messages are written at full rate to connections whose frames
+       do not go on the wire (a closed window)
      - at most 96 cycles
    * - clock
      - 390.625 MHz on ASAP7 at the slow corner
