@@ -32,6 +32,8 @@ UNIT_BUILD_FLAGS := --output-split 0 --output-split-cfuncs 4000 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 UNIT_TESTS := unit-common unit-rx_parse unit-seq_win unit-pos_mac unit-lot_round unit-orders unit-ctrl
+TCP_UNIT_TESTS := unit-tcp-msg_in unit-tcp-sndbuf unit-tcp-tx unit-tcp-rx unit-tcp-conn \
+	unit-tcp-ctrl
 
 .PHONY: all signoff lint test elab model synth pnr check-tools clean \
 	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
@@ -87,10 +89,10 @@ elab-tcp:
 		|| { cat $(BUILD_DIR)/elab-tcp/elab.log; exit 1; }
 	@echo "elab-tcp: passed"
 
-# test: the top-level regression in both simulators, and the unit tests; the
-# regression is named first because make -j starts prerequisites in order and
-# it takes longest
-test: tb-regress $(UNIT_TESTS)
+# test: the top-level regressions of both blocks in both simulators, and the
+# unit tests; the regressions are named first because make -j starts
+# prerequisites in order and they take longest
+test: tb-regress tcp-regress $(UNIT_TESTS) $(TCP_UNIT_TESTS)
 
 -include dv/unit/common/common.mk
 -include dv/unit/rx_parse/rx_parse.mk
