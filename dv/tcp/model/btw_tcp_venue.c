@@ -161,6 +161,9 @@ typedef struct {
   long long stats[NUM_STATS];
   long long fastrx_max;
   long long fastrx_worst_cycle;
+  long long *fastrx_cycles;
+  size_t fastrx_length;
+  size_t fastrx_capacity;
 } conn_t;
 
 static conn_t conns[NUM_CONN];
@@ -214,6 +217,19 @@ static void bytes_push(bytes_t *buffer, uint8_t value) {
 static void bytes_free(bytes_t *buffer) {
   free(buffer->data);
   memset(buffer, 0, sizeof *buffer);
+}
+
+/* fast retransmits in order, as pairs of the third duplicate ACK's tlast and the resend's first beat */
+static void fastrx_record(conn_t *c, long long third, long long resend) {
+  if (c->fastrx_length + 2 > c->fastrx_capacity) {
+    size_t capacity = c->fastrx_capacity ? 2 * c->fastrx_capacity : 32;
+    long long *cycles = (long long *)realloc(c->fastrx_cycles, capacity * sizeof *cycles);
+    if (!cycles) return;
+    c->fastrx_cycles = cycles;
+    c->fastrx_capacity = capacity;
+  }
+  c->fastrx_cycles[c->fastrx_length++] = third;
+  c->fastrx_cycles[c->fastrx_length++] = resend;
 }
 
 /* error reporting */
@@ -870,6 +886,7 @@ static void check_sequence(int conn, const segment_t *s, long long first_beat_cy
       long long latency = first_beat_cycle - v->armed_cycle;
       v->armed = 0;
       c->stats[VENUE_STAT_FASTRX_COUNT]++;
+      fastrx_record(c, v->armed_cycle, first_beat_cycle);
       if (latency > c->fastrx_max) {
         c->fastrx_max = latency;
         c->fastrx_worst_cycle = v->armed_cycle;
@@ -1047,6 +1064,7 @@ void venue_reset(void) {
     bytes_free(&c->check.known);
     free(c->held_out);
     free(c->held_payload);
+    free(c->fastrx_cycles);
     memset(c, 0, sizeof *c);
     c->ack_every = 1;
     c->rng = 1;
@@ -1100,6 +1118,7 @@ void venue_conn(int conn, unsigned long long venue_mac, unsigned long long engin
   memset(c->stats, 0, sizeof c->stats);
   c->fastrx_max = -1;
   c->fastrx_worst_cycle = -1;
+  c->fastrx_length = 0;
   c->segment_max = 0;
   c->overlap_left = 0;
   c->lose_armed = 0;
@@ -1362,6 +1381,12 @@ long long venue_fastrx_worst_cycle(int conn) {
     }
   }
   return cycle;
+}
+
+long long venue_fastrx_event(int conn, int index, int which) {
+  if (conn < 0 || conn >= NUM_CONN || index < 0 || which < 0 || which > 1) return -1;
+  size_t at = 2 * (size_t)index + (size_t)which;
+  return at < conns[conn].fastrx_length ? conns[conn].fastrx_cycles[at] : -1;
 }
 
 int venue_state(int conn) { return conn >= 0 && conn < NUM_CONN ? conns[conn].state : VENUE_CLOSED; }

@@ -93,6 +93,10 @@ void venue_lose(int conn, unsigned seq);
 /* the cycle of the third duplicate ACK's tlast beat for the largest fast retransmit latency of
  * conn (any connection when conn is outside 0 to 7), -1 if none */
 long long venue_fastrx_worst_cycle(int conn);
+/* fast retransmit index of conn (0 to VENUE_STAT_FASTRX_COUNT - 1, in the order measured): the
+ * cycle of the third duplicate ACK's tlast beat (which 0) or of the resend's first beat (which 1),
+ * -1 if there is no such event */
+long long venue_fastrx_event(int conn, int index, int which);
 
 int venue_state(int conn);
 /* the reassembled byte stream from the engine: its length and byte i, the

@@ -418,6 +418,11 @@ static void test_fast_retransmit(void) {
   CHECK_EQ("fast retransmit measured", venue_stat(0, VENUE_STAT_FASTRX_COUNT), 1);
   CHECK_EQ("fast retransmit latency", venue_stat(0, VENUE_STAT_FASTRX_MAX), 40);
   CHECK_EQ("fast retransmit worst case cycle", venue_fastrx_worst_cycle(0), third);
+  CHECK_EQ("fast retransmit event third duplicate ACK", venue_fastrx_event(0, 0, 0), third);
+  CHECK_EQ("fast retransmit event resend", venue_fastrx_event(0, 0, 1), third + 40);
+  CHECK_EQ("no second fast retransmit event", venue_fastrx_event(0, 1, 0), -1);
+  CHECK_EQ("fast retransmit event of another connection", venue_fastrx_event(1, 0, 0), -1);
+  CHECK_EQ("fast retransmit event field out of range", venue_fastrx_event(0, 0, 2), -1);
   expect_ack("ACK at once when the hole fills", base + 400, 8192);
 
   for (int i = 0; i < 3; i++) {
@@ -427,6 +432,7 @@ static void test_fast_retransmit(void) {
   expect_stream("stream after recovery", 0, 700);
   CHECK_EQ("retransmissions counted", venue_stat(0, VENUE_STAT_RETRANS_FRAMES), 4);
   CHECK_EQ("fast retransmit counted once", venue_stat(0, VENUE_STAT_FASTRX_COUNT), 1);
+  CHECK_EQ("fast retransmit recorded once", venue_fastrx_event(0, 1, 1), -1);
   CHECK_EQ("venue errors so far", venue_errors(), 0);
 }
 

@@ -56,17 +56,18 @@ class btw_tcp_tb_env;
   int                        venue_failures;
 
   // figures
-  string                     figure_name          [6] = '{
+  string                     figure_name          [7] = '{
       "commit_to_frame",
       "hold_to_frame",
       "decision_to_last",
       "b2b_tx_idle",
       "b2b_rx_dropped",
-      "fast_retransmit"
+      "fast_retransmit",
+      "fast_retransmit_writes"
   };
-  int                        figure_target        [6] = '{4, 4, 2, 1, 0, 96};
-  int                        figure_max           [6] = '{-1, -1, -1, -1, -1, -1};
-  int                        figure_count         [6];
+  int                        figure_target        [7] = '{4, 4, 2, 1, 0, 96, 96};
+  int                        figure_max           [7] = '{-1, -1, -1, -1, -1, -1, -1};
+  int                        figure_count         [7];
   bit                        message_figures_done;
 
   function new(virtual btw_tcp_tb_ctl_if ctl, virtual btw_tcp_tb_axis_if msg_vif,

@@ -119,6 +119,11 @@ package btw_tcp_tb_pkg;
     input int unsigned seq
   );
   import "DPI-C" function longint venue_fastrx_worst_cycle(input int conn);
+  import "DPI-C" function longint venue_fastrx_event(
+    input int conn,
+    input int index,
+    input int which
+  );
   import "DPI-C" function int venue_state(input int conn);
   import "DPI-C" function int venue_stream_len(input int conn);
   import "DPI-C" function int venue_stream_byte(

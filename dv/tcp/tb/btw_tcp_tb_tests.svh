@@ -48,26 +48,50 @@ class btw_tcp_tb_tests;
     end
   endtask
 
+  // frames other than the resend with a beat on mac_tx after the third duplicate ACK's tlast
+  // and before the resend's first beat, and the cycles they held the wire
+  function void frames_between(longint third, longint resend, output int ahead, output int busy);
+    int f = env.first_frame_after(third - 20000);
+    ahead = 0;
+    busy = 0;
+    if (f < 0) return;
+    for (int i = f; i < env.frames.size() && env.frames[i].start < resend; i++) begin
+      if (env.frames[i].finish <= third) continue;
+      ahead++;
+      busy += int'((env.frames[i].finish < resend ? env.frames[i].finish : resend - 1) -
+                   (env.frames[i].start > third ? env.frames[i].start : third + 1) + 1);
+    end
+  endfunction
+
+  // only fast retransmits with the wire free between the third duplicate ACK and the resend
+  // count toward the figure
   function void fast_retransmit_figure(int conns[$]);
     foreach (conns[k]) begin
-      if (venue_stat(conns[k], VenueStatFastrxCount) > 0) begin
-        longint third = venue_fastrx_worst_cycle(conns[k]);
-        longint resend = third + venue_stat(conns[k], VenueStatFastrxMax);
-        int ahead = 0;
-        int busy = 0;
-        // frames on the wire between the third duplicate ACK and the resend
-        foreach (env.frames[i]) begin
-          if (env.frames[i].finish < third || env.frames[i].start >= resend) continue;
-          ahead++;
-          busy += int'((env.frames[i].finish < resend ? env.frames[i].finish : resend - 1) -
-                       (env.frames[i].start > third ? env.frames[i].start : third) + 1);
+      int c = conns[k];
+      int behind = 0;
+      int behind_max = -1;
+      int frames_max = 0;
+      for (int i = 0; i < venue_stat(c, VenueStatFastrxCount); i++) begin
+        longint third = venue_fastrx_event(c, i, 0);
+        longint resend = venue_fastrx_event(c, i, 1);
+        int ahead;
+        int busy;
+        frames_between(third, resend, ahead, busy);
+        if (ahead == 0) begin
+          env.figure(5, int'(resend - third), $sformatf(
+                     "connection %0d, third duplicate ACK at %0d", c, third));
+          continue;
         end
-        $display("fast retransmit worst case, connection %0d: %0d cycles, third duplicate ACK at %0d, %0d frames on the wire for %0d cycles before the resend",
-                 conns[k], venue_stat(conns[k], VenueStatFastrxMax), third, ahead, busy);
-        env.figure(5, venue_stat(conns[k], VenueStatFastrxMax), $sformatf(
-                   "connection %0d, %0d fast retransmits", conns[k],
-                   venue_stat(conns[k], VenueStatFastrxCount)));
+        behind++;
+        if (resend - third > behind_max) behind_max = int'(resend - third);
+        if (ahead > frames_max) frames_max = ahead;
+        if (env.trace)
+          $display("trace %0d: fast retransmit of connection %0d after %0d cycles, %0d frames on the wire for %0d cycles",
+                   resend, c, resend - third, ahead, busy);
       end
+      if (behind > 0)
+        $display("fast retransmits behind other frames, connection %0d: %0d, longest %0d cycles, up to %0d frames ahead (not a figure)",
+                 c, behind, behind_max, frames_max);
     end
   endfunction
 
@@ -137,6 +161,14 @@ class btw_tcp_tb_tests;
     join
     env.drain(1000000);
     fast_retransmit_figure(conns);
+
+    // after the faults, a loss of its own on each connection with the wire free
+    foreach (conns[k]) begin
+      venue_policy(conns[k], 1, 0, 0, 0, 0, 0, k + 7);
+      lose_one(conns[k], -1, 5);
+      env.drain();
+    end
+    env.require_figure(5);
     env.final_checks();
   endtask
 
@@ -398,19 +430,88 @@ class btw_tcp_tb_tests;
     env.final_checks();
   endtask
 
-  // fast retransmit under loss, with messages at full rate
-
-  task test_fast_retrans();
-    int conns[$] = '{0, 1};
-    env.setup();
-    foreach (conns[k]) begin
-      env.connect(conns[k], 32'hFFFF_FFFF, 1460, 65535, 1, 0);
-      venue_policy(conns[k], 1, 0, 15, 0, 0, 0, k + 3);
+  // one 512-byte segment of c lost with three sent behind it, so the third duplicate ACK asks
+  // for a 512-byte resend; with closed >= 0 the application then writes 512-byte messages back
+  // to back to that connection, whose window is closed
+  task lose_one(int c, int closed, int figure_index);
+    btw_tcp_tb_msg writes[$];
+    int index = venue_stat(c, VenueStatFastrxCount);
+    int first_frame = env.frames.size();
+    longint third;
+    longint resend;
+    int ahead;
+    int busy;
+    int f;
+    venue_lose(c, tcpm_nxt(c));
+    for (int i = 0; i < 4; i++) env.send_msg(c, 512);
+    // 15 messages fill the closed connection's buffer to the point where a first beat waits
+    if (closed >= 0) begin
+      for (int i = 0; i < 15; i++) begin
+        btw_tcp_tb_msg msg = env.make_msg(closed, 512);
+        writes.push_back(msg);
+        env.app.push(msg);
+      end
     end
-    traffic(conns, 600, 0, 0, 64, 128, 0);
-    env.drain(1000000);
-    fast_retransmit_figure(conns);
+    for (int i = 0; i < 20000 && venue_stat(c, VenueStatFastrxCount) == index; i++)
+      @(posedge env.ctl.clk);
+    env.check(venue_stat(c, VenueStatFastrxCount) > index, $sformatf(
+              "fast retransmit of connection %0d after the loss", c));
+    env.wait_app();
+    repeat (8) @(posedge env.ctl.clk);
+    for (int i = first_frame; closed >= 0 && i < env.frames.size(); i++)
+      env.check(env.frames[i].conn != closed || env.frames[i].length <= 1, $sformatf(
+                "frame of %0d bytes on connection %0d with its window closed",
+                env.frames[i].length, closed));
+    if (venue_stat(c, VenueStatFastrxCount) == index) return;
+
+    third = venue_fastrx_event(c, index, 0);
+    resend = venue_fastrx_event(c, index, 1);
+    f = env.first_frame_after(resend - 1);
+    env.check(f >= 0 && env.frames[f].start == resend && env.frames[f].conn == c &&
+              env.frames[f].length == 512, $sformatf(
+              "resend of connection %0d at %0d is 512 bytes", c, resend));
+    frames_between(third, resend, ahead, busy);
+    if (closed >= 0) begin
+      bit writing = writes[0].first_cycle >= 0 && writes[0].first_cycle <= third &&
+          writes[$].last_cycle >= resend;
+      foreach (writes[i]) env.check(writes[i].outcome == MsgCommit, $sformatf(
+                                    "message %0d to the closed window committed", i));
+      if (!writing) begin
+        $display("fast retransmit of connection %0d from %0d to %0d, writes to connection %0d from %0d to %0d do not cover it (not a figure)",
+                 c, third, resend, closed, writes[0].first_cycle, writes[$].last_cycle);
+        return;
+      end
+    end
+    if (ahead > 0) begin
+      $display("fast retransmit of connection %0d after %0d cycles behind %0d frames on the wire for %0d cycles (not a figure)",
+               c, resend - third, ahead, busy);
+      return;
+    end
+    env.figure(figure_index, int'(resend - third), $sformatf(
+               "connection %0d, third duplicate ACK at %0d", c, third));
+  endtask
+
+  // fast retransmits on an idle wire, then under full-rate writes to a closed window
+  task test_fast_retrans();
+    int c = 0;
+    int closed = 1;
+    env.setup();
+    env.connect(c, 32'hFFFF_FFFF, 512, 65535, 1, 0);
+    env.connect(closed, 32'hFFFF_FFFF, 1460, 65535, 1, 0);
+    for (int round = 0; round < 4; round++) begin
+      lose_one(c, -1, 5);
+      env.drain();
+    end
+
+    for (int round = 0; round < 4; round++) begin
+      env.set_venue_window(closed, 0);
+      repeat (200) @(posedge env.ctl.clk);
+      lose_one(c, closed, 6);
+      env.set_venue_window(closed, 65535);
+      env.drain();
+    end
     env.require_figure(5);
+    env.require_figure(6);
     env.final_checks();
   endtask
 
