@@ -904,7 +904,8 @@ Figures
    * - third duplicate ACK's verdict (its ``tlast`` beat) to the first beat of
        the resend frame, with no other frame on ``mac_tx`` in between, also
        while messages are written at full rate to connections whose frames
-       do not go on the wire (a closed window)
+       do not go on the wire (a closed window); a frame whose last beat
+       moves in the cycle of that ``tlast`` beat is not in between
      - at most 96 cycles
    * - clock
      - 390.625 MHz on ASAP7 at the slow corner
