@@ -100,12 +100,15 @@ module btw_tcp_tx_sched
 
   // Data frames of one connection leave in the order their slots were
   // claimed. They also stand back for a control frame of their connection
-  // that waits on MAX, or back-to-back data would keep it waiting for ever.
+  // that waits on MAX, or back-to-back data would keep it waiting for ever,
+  // but only while the control kind holds the turn ahead of data. Otherwise
+  // the pure ACKs could pass a data frame that was already due.
+  logic [NumKinds-1:0][NumKinds-1:0] ahead;
   logic [NumSlots-1:0] data_ok;
   logic data_slot;
   logic ctl_waits_max;
 
-  assign ctl_waits_max = !ctl_empty && head_from_max;
+  assign ctl_waits_max = !ctl_empty && head_from_max && ahead[KindCtl][KindData];
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_data
     assign data_ok[s] = slot_ready[s] && !slot_void[s] &&
@@ -152,7 +155,6 @@ module btw_tcp_tx_sched
   // kinds are served least recently served first, so no kind waits behind
   // more than two frames of the others
   logic [NumKinds-1:0] kind_waiting;
-  logic [NumKinds-1:0][NumKinds-1:0] ahead;
   logic [NumKinds-1:0] kind_pick;
   logic ctl_blocked;
   logic load;
