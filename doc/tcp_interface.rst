@@ -461,7 +461,8 @@ The transmit port chooses among a full slot, a control frame (SYN, FIN, RST)
 and a pure ACK. A fast-path message goes first, and frames of one connection
 go in the order in which they were handed to slots. A frame of any kind
 waits for at most two frames of other kinds that start after it becomes ready
-to send. A pure ACK is sent when a
+to send. A data frame that waits only for an earlier control frame of its own
+connection is ready once that control frame has been chosen. A pure ACK is sent when a
 connection has an ACK request that no frame has answered; a data frame of that
 connection answers it instead when one is about to start.
 
