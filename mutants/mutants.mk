@@ -20,13 +20,19 @@ mutants_tests := \
 	rtl/units/btw_rx_parse=unit-rx_parse \
 	rtl/units/btw_ctrl=unit-ctrl \
 	rtl/units/btw_seq_win=unit-seq_win \
-	rtl/units/btw_win_=unit-seq_win
+	rtl/units/btw_win_=unit-seq_win \
+	rtl/tcp/units/btw_tcp_msg_=unit-tcp-msg_in \
+	rtl/tcp/units/btw_tcp_sndbuf=unit-tcp-sndbuf \
+	rtl/tcp/units/btw_tcp_tx=unit-tcp-tx \
+	rtl/tcp/units/btw_tcp_rx=unit-tcp-rx \
+	rtl/tcp/units/btw_tcp_conn=unit-tcp-conn \
+	rtl/tcp/units/btw_tcp_ctrl=unit-tcp-ctrl
 
 # Each draw keeps its own files and row count, so a later draw adds rows and
 # never moves one. The first draw put 30 rows on 1,027 candidate lines (lines
 # that some operator changes), and later draws give a unit the same 30 rows
 # per 1,027 of its candidate lines, rounded to the nearest row.
-mutants_draws := first ctrl seq_win
+mutants_draws := first ctrl seq_win tcp
 
 mutants_draw_first_count := 30
 mutants_draw_first_files := \
@@ -77,6 +83,32 @@ mutants_draw_seq_win_files := \
 	rtl/units/btw_win_out.sv \
 	rtl/units/btw_win_pkg.sv \
 	rtl/units/btw_win_range.sv
+
+# the order-entry TCP engine's own 30 rows, across its units
+mutants_draw_tcp_count := 30
+mutants_draw_tcp_files := \
+	rtl/tcp/units/btw_tcp_conn.sv \
+	rtl/tcp/units/btw_tcp_conn_out.sv \
+	rtl/tcp/units/btw_tcp_conn_resend.sv \
+	rtl/tcp/units/btw_tcp_conn_rr.sv \
+	rtl/tcp/units/btw_tcp_conn_seg.sv \
+	rtl/tcp/units/btw_tcp_conn_sweep.sv \
+	rtl/tcp/units/btw_tcp_ctrl.sv \
+	rtl/tcp/units/btw_tcp_ctrl_regs.sv \
+	rtl/tcp/units/btw_tcp_msg_in.sv \
+	rtl/tcp/units/btw_tcp_msg_wr.sv \
+	rtl/tcp/units/btw_tcp_rx.sv \
+	rtl/tcp/units/btw_tcp_rx_deliver.sv \
+	rtl/tcp/units/btw_tcp_rx_fifo.sv \
+	rtl/tcp/units/btw_tcp_rx_opt.sv \
+	rtl/tcp/units/btw_tcp_rx_parse.sv \
+	rtl/tcp/units/btw_tcp_rx_seq.sv \
+	rtl/tcp/units/btw_tcp_sndbuf.sv \
+	rtl/tcp/units/btw_tcp_tx.sv \
+	rtl/tcp/units/btw_tcp_tx_csum.sv \
+	rtl/tcp/units/btw_tcp_tx_frame.sv \
+	rtl/tcp/units/btw_tcp_tx_sched.sv \
+	rtl/tcp/units/btw_tcp_tx_slots.sv
 
 .PHONY: mutants mutants-draw mutant-equiv
 
