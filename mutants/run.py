@@ -15,9 +15,11 @@ import time
 FIELDS = ["id", "file", "line", "old", "new", "test", "status"]
 MAX_WAIVED = 2
 
-# Verilator's own errors, and C++ or make failures while compiling the model
+# Verilator's own errors, the simulator's compile errors, and C++ or make
+# failures while compiling the model
 BUILD_ERROR = re.compile(
     r"%Error: Exiting due to|^%Error: [^:\n]+:\d+:\d+:|^\S+\.(cpp|h):\d+:\d+: error:"
+    r"|^[^\s:]+\.(sv|svh|v):\d+: error:"
     r"|make\[\d+\]: \*\*\* \[[^\]\n]*\.(o|a)\]", re.MULTILINE)
 
 
