@@ -25,10 +25,10 @@ def points(path):
     return counts
 
 
-def shipped_files(listing):
+def shipped_files(listing, prefixes):
     with open(listing) as handle:
         names = [line.strip() for line in handle if line.strip() and not line.startswith("#")]
-    return [name for name in names if name.startswith(("rtl/units/", "rtl/common/", "rtl/btw_top"))]
+    return [name for name in names if name.startswith(prefixes)]
 
 
 def percent(hit, total):
@@ -59,10 +59,14 @@ def unmet_points(path):
     return reasons
 
 
-def cover_points(covers, plan, unmet):
+def cover_points(covers, plan, unmet, other_plans):
     failures = []
     reasons = unmet_points(unmet) if unmet else {}
     planned = plan_points(plan) if plan else sorted(covers)
+    # the unmet list is shared by the blocks, so another block's entries are skipped
+    elsewhere = {name for other in other_plans for name in plan_points(other)}
+    reasons = {name: reason for name, reason in reasons.items()
+               if name in planned or name not in elsewhere}
     if not planned:
         failures.append("no cover point in the test plan")
     if not covers:
@@ -93,16 +97,21 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", required=True)
     parser.add_argument("--files", required=True, help="file list of the shipped RTL")
+    parser.add_argument("--shipped", action="append", metavar="PREFIX",
+                        help="path prefix of the measured files in that list")
     parser.add_argument("--unit", action="append", default=[], metavar="NAME=PREFIX[,PREFIX]")
     parser.add_argument("--compiled", nargs="*", default=[],
                         help="Verilator dependency files that list the sources of each model")
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--plan", help="test plan whose cover point table names every cover point")
     parser.add_argument("--unmet", help="cover points known to be unmet, each with its reason")
+    parser.add_argument("--other-plan", action="append", default=[],
+                        help="test plan of another block that shares the unmet list")
     args = parser.parse_args()
 
     counts = points(args.data)
-    files = shipped_files(args.files)
+    files = shipped_files(args.files, tuple(args.shipped or
+                                            ("rtl/units/", "rtl/common/", "rtl/btw_top")))
     units = []
     for item in args.unit:
         name, prefixes = item.split("=", 1)
@@ -166,7 +175,7 @@ def main():
             print(f"missed in {name}: lines {' '.join(map(str, missed)) or '-'}; "
                   f"branches {' '.join(arms) or '-'}")
 
-    failures += cover_points(covers, args.plan, args.unmet)
+    failures += cover_points(covers, args.plan, args.unmet, args.other_plan)
 
     if failures:
         print("coverage below target:\n  " + "\n  ".join(failures))
