@@ -13,6 +13,8 @@ bind btw_tcp_top btw_tcp_top_chk u_top_chk (
     .resend_ready (resend.ready),
     .resend_kind  (resend.kind),
     .resend_conn  (resend.conn_id),
+    .resend_seq   (resend.seq),
+    .resend_length(resend.length),
     .mac_tx_tvalid(mac_tx_tvalid),
     .mac_tx_tready(mac_tx_tready),
     .mac_tx_tlast (mac_tx_tlast)

@@ -1,28 +1,29 @@
 module btw_tcp_top_chk
   import btw_tcp_pkg::*;
 (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic           [ NumConns-1:0][SeqWidth-1:0] una,
-    input logic           [ NumConns-1:0][SeqWidth-1:0] max,
-    input logic           [ NumConns-1:0][SeqWidth-1:0] sch,
-    input logic           [ NumConns-1:0][SeqWidth-1:0] nxt,
-    input logic           [ NumConns-1:0][SeqWidth-1:0] spec,
-    input btw_tcp_state_e [ NumConns-1:0]               state,
-    input logic                                         open_valid,
-    input logic           [ConnWidth-1:0]               open_conn,
-    input logic                                         resend_valid,
-    input logic                                         resend_ready,
-    input btw_tcp_resend_e                              resend_kind,
-    input logic           [ConnWidth-1:0]               resend_conn,
-    input logic                                         mac_tx_tvalid,
-    input logic                                         mac_tx_tready,
-    input logic                                         mac_tx_tlast
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic            [   NumConns-1:0][SeqWidth-1:0] una,
+    input logic            [   NumConns-1:0][SeqWidth-1:0] max,
+    input logic            [   NumConns-1:0][SeqWidth-1:0] sch,
+    input logic            [   NumConns-1:0][SeqWidth-1:0] nxt,
+    input logic            [   NumConns-1:0][SeqWidth-1:0] spec,
+    input btw_tcp_state_e  [   NumConns-1:0]               state,
+    input logic                                            open_valid,
+    input logic            [  ConnWidth-1:0]               open_conn,
+    input logic                                            resend_valid,
+    input logic                                            resend_ready,
+    input btw_tcp_resend_e                                 resend_kind,
+    input logic            [  ConnWidth-1:0]               resend_conn,
+    input logic            [   SeqWidth-1:0]               resend_seq,
+    input logic            [MsgLenWidth-1:0]               resend_length,
+    input logic                                            mac_tx_tvalid,
+    input logic                                            mac_tx_tready,
+    input logic                                            mac_tx_tlast
 );
 
   localparam logic [SeqWidth-1:0] SpecLimit = SeqWidth'(BufConnBytes - BufWordBytes);
   localparam int NxtSettle = 5;
-  localparam int AgeWidth = $clog2(NxtSettle + 1);
 
   logic [NumConns-1:0] settled;
   logic in_frame;
@@ -41,26 +42,15 @@ module btw_tcp_top_chk
     end
   end
 
-  // cycles for which NXT has held its present value, this one included
-  logic [NumConns-1:0][SeqWidth-1:0] nxt_q;
-  logic [NumConns-1:0][AgeWidth-1:0] nxt_age_q;
-  logic [NumConns-1:0][AgeWidth-1:0] nxt_age;
-
-  always_comb begin
-    for (int c = 0; c < NumConns; c++) begin
-      if (nxt[c] != nxt_q[c]) nxt_age[c] = AgeWidth'(1);
-      else if (nxt_age_q[c] < AgeWidth'(NxtSettle)) nxt_age[c] = nxt_age_q[c] + 1'b1;
-      else nxt_age[c] = nxt_age_q[c];
-    end
-  end
+  // NXT of the last few cycles, the oldest last
+  logic [NxtSettle-1:0][NumConns-1:0][SeqWidth-1:0] nxt_history;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      nxt_q     <= '0;
-      nxt_age_q <= {NumConns{AgeWidth'(NxtSettle)}};
+      nxt_history <= '0;
     end else begin
-      nxt_q     <= nxt;
-      nxt_age_q <= nxt_age;
+      nxt_history[0] <= nxt;
+      for (int i = 1; i < NxtSettle; i++) nxt_history[i] <= nxt_history[i-1];
     end
   end
 
@@ -91,11 +81,16 @@ module btw_tcp_top_chk
         spec[c] - una[c] <= SpecLimit || fin_phase && spec[c] - una[c] == '1);
 
     // The message unit can still be writing the last word of a commit 5
-    // cycles after its ending beat, and a resend reads in the next odd cycle.
+    // cycles after its ending beat, and NXT moves 1 cycle after that beat.
+    // New data read from the buffer must lie below NXT as it was 5 cycles
+    // before the handshake, whatever NXT has done since.
     a_resend_new_settled :
     assert property (@(posedge clk) disable iff (!rst_n)
-        resend_valid && resend_ready && resend_kind == ResendNew && resend_conn == ConnWidth'(c)
-        |-> nxt_age[c] >= AgeWidth'(NxtSettle));
+        resend_valid && resend_ready && resend_kind inside {ResendNew, ResendProbe} &&
+        resend_conn == ConnWidth'(c)
+        |-> seq_le(
+        resend_seq + SeqWidth'(resend_length), nxt_history[NxtSettle-1][c]
+    ));
   end
 
   // no underrun: a frame once started is presented in every cycle to its end

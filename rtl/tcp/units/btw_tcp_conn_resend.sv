@@ -12,6 +12,9 @@ module btw_tcp_conn_resend
     input  logic                  [ NumConns-1:0][   SeqWidth-1:0] sch,
     input  logic                  [ NumConns-1:0][   SeqWidth-1:0] nxt,
     input  logic                  [ NumConns-1:0]                  msg_pending,
+    input  logic                                                   open_valid,
+    input  logic                  [ConnWidth-1:0]                  open_conn,
+    input  logic                  [ SeqWidth-1:0]                  open_nxt,
     input  logic                  [ NumConns-1:0]                  retrans_need,
     input  logic                  [ NumConns-1:0]                  probe_need,
     input  logic                                                   inject,
@@ -23,9 +26,14 @@ module btw_tcp_conn_resend
 );
 
   localparam int CooldownCycles = 3;
+  localparam int SettleCycles = 5;
+  localparam int SettleWidth = $clog2(SettleCycles);
   localparam logic [MsgLenWidth-1:0] SegmentLimit = MsgLenWidth'(MaxMsgBytes);
 
-  // per-connection window end and deferred data
+  // per-connection settled NXT, window end and deferred data
+  logic [SettleWidth-1:0] settle_count;
+  logic [NumConns-1:0][SeqWidth-1:0] nxt_sample;
+  logic [NumConns-1:0][SeqWidth-1:0] nxt_settled;
   logic [NumConns-1:0][SeqWidth-1:0] window_end;
   logic [NumConns-1:0] new_ready;
 
@@ -74,6 +82,33 @@ module btw_tcp_conn_resend
     return a < b ? a : b;
   endfunction
 
+  // The message unit can still be writing the last word below NXT 5 cycles
+  // after NXT moves. NXT is sampled every 5 cycles and a sample is used only
+  // once the next one is taken, so new data and probes are read from an NXT
+  // at least 6 cycles old. Sampling, unlike waiting for NXT to stand still,
+  // keeps deferred data moving under back-to-back commits.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_count <= '0;
+      nxt_sample   <= '0;
+      nxt_settled  <= '0;
+    end else begin
+      if (settle_count == SettleWidth'(SettleCycles - 1)) begin
+        settle_count <= '0;
+        nxt_sample   <= nxt;
+        nxt_settled  <= nxt_sample;
+      end else begin
+        settle_count <= settle_count + 1'b1;
+      end
+
+      // a reopened connection starts from its new NXT
+      if (open_valid) begin
+        nxt_sample[open_conn]  <= open_nxt;
+        nxt_settled[open_conn] <= open_nxt;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window_end <= '0;
@@ -84,7 +119,7 @@ module btw_tcp_conn_resend
         new_ready[c] <= synchronized(
             state[c]
         ) && !msg_pending[c] && seq_lt(
-            sch[c], nxt[c]
+            sch[c], nxt_settled[c]
         ) && seq_lt(
             sch[c], window_end[c]
         );
@@ -142,7 +177,7 @@ module btw_tcp_conn_resend
       diff_kind <= pick_kind;
       diff_seq <= pick_kind == ResendRetrans ? una[pick_q_conn] : sch[pick_q_conn];
       diff_sent <= span(max[pick_q_conn], una[pick_q_conn]);
-      diff_deferred <= span(nxt[pick_q_conn], sch[pick_q_conn]);
+      diff_deferred <= span(nxt_settled[pick_q_conn], sch[pick_q_conn]);
       diff_window <= span(window_end[pick_q_conn], sch[pick_q_conn]);
       diff_limit <= mss[pick_q_conn] > MssWidth'(MaxMsgBytes) ? SegmentLimit :
           mss[pick_q_conn][MsgLenWidth-1:0];

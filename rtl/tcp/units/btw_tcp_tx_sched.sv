@@ -104,6 +104,7 @@ module btw_tcp_tx_sched
   // but only while the control kind holds the turn ahead of data. Otherwise
   // the pure ACKs could pass a data frame that was already due.
   logic [NumKinds-1:0][NumKinds-1:0] ahead;
+  logic [NumKinds-1:0][NumKinds-1:0] ahead_before;
   logic [NumSlots-1:0] data_ok;
   logic data_slot;
   logic ctl_waits_max;
@@ -185,13 +186,21 @@ module btw_tcp_tx_sched
   assign cancel = desc_valid && desc_data && slot_void[desc_slot];
   assign cancel_slot = desc_slot;
 
+  // A data frame cancelled before it starts gives its kind the turn back,
+  // because the frames of other kinds sent meanwhile count against it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < NumKinds; k++) begin
-        for (int j = 0; j < NumKinds; j++) ahead[k][j] <= k < j;
+        for (int j = 0; j < NumKinds; j++) begin
+          ahead[k][j] <= k < j;
+          ahead_before[k][j] <= k < j;
+        end
       end
       ack_next <= '0;
+    end else if (cancel) begin
+      ahead <= ahead_before;
     end else if (load) begin
+      ahead_before <= ahead;
       for (int k = 0; k < NumKinds; k++) begin
         if (kind_pick[k]) begin
           for (int j = 0; j < NumKinds; j++) begin

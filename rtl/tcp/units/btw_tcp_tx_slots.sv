@@ -73,6 +73,7 @@ module btw_tcp_tx_slots
 
   logic [NumSlots-1:0] free;
   logic [NumSlots-1:0] fresh;
+  logic [NumSlots-1:0] msg_filling;
   logic msg_busy;
   logic resend_busy;
 
@@ -94,8 +95,9 @@ module btw_tcp_tx_slots
 
   // offers
   for (genvar s = 0; s < NumSlots; s++) begin : g_free
-    assign free[s]  = stage[s] == StageFree;
+    assign free[s] = stage[s] == StageFree;
     assign fresh[s] = free[s] && !was_free[s];
+    assign msg_filling[s] = stage[s] == StageFill && !by_resend[s];
   end
 
   always_comb begin
@@ -162,7 +164,11 @@ module btw_tcp_tx_slots
         (stage[s] == StagePicked && cancel && cancel_slot == s);
   end
 
-  // slot registers
+  // Frames of a connection leave in the order their bytes were handed over.
+  // A resend is handed over at its claim and a message at its grant, so a
+  // message still filling is newer than a resend claimed meanwhile, although
+  // it was claimed first. SCH has already passed the resend's bytes when the
+  // message is granted.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage <= {NumSlots{StageFree}};
@@ -188,8 +194,8 @@ module btw_tcp_tx_slots
           slot_conn[s] <= resend_claim[s] ? slot_resend.claim_conn : slot_msg.claim_conn;
           slot_seq[s] <= resend_claim[s] ? slot_resend.claim_seq : slot_msg.claim_seq;
           slot_length[s] <= resend_claim[s] ? slot_resend.claim_length : slot_msg.claim_length;
-          // a resend claimed with a message in the same cycle is the older one
-          slot_newer[s] <= !free[1-s] || (msg_claim[s] && resend_claim[1-s]);
+          slot_newer[s] <= msg_claim[s] ? !free[1-s] || resend_claim[1-s] :
+              !free[1-s] && !msg_filling[1-s];
         end else if (done_hit[s]) begin
           if (by_resend[s] || (grant[s] && !decide_same)) stage[s] <= StageReady;
           else stage[s] <= StageFree;
@@ -206,7 +212,7 @@ module btw_tcp_tx_slots
         end
 
         if (!(msg_claim[s] || resend_claim[s]) && (msg_claim[1-s] || resend_claim[1-s])) begin
-          slot_newer[s] <= 1'b0;
+          slot_newer[s] <= resend_claim[1-s] && msg_filling[s];
         end
         if (decide_hit && !done_hit[s]) slot_held[s] <= 1'b0;
         if (open_valid && open_conn == slot_conn[s] && !free[s]) stale[s] <= 1'b1;

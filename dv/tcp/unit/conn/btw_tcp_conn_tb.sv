@@ -114,6 +114,23 @@ module btw_tcp_conn_tb;
     end
   end
 
+  // New data and probes may only read bytes committed at least 5 cycles
+  // before the handshake, because the last word can still be on its way into
+  // the buffer until then.
+  localparam int NxtSettle = 5;
+
+  logic [NxtSettle-1:0][NumConns-1:0][SeqWidth-1:0] nxt_history;
+
+  always @(posedge clk) begin
+    if (rst_n && resend.valid && resend.ready && resend.kind != ResendRetrans &&
+        !seq_le(resend.seq + 32'(resend.length), nxt_history[NxtSettle-1][resend.conn_id])) begin
+      fail($sformatf("resend %s %0d %h %0d reads past NXT %h of %0d cycles before",
+                     resend.kind.name(), resend.conn_id, resend.seq, resend.length,
+                     nxt_history[NxtSettle-1][resend.conn_id], NxtSettle));
+    end
+    nxt_history <= {nxt_history[NxtSettle-2:0], nxt};
+  end
+
   // ready patterns and request records
   always @(posedge clk) begin
     ctl.ready <= ctl_ready_en && ($urandom_range(1, 0) == 1);
@@ -522,6 +539,27 @@ module btw_tcp_conn_tb;
     expect_evt(EvtClosed, c, CloseHostAbort, base + 40);
   endtask
 
+  // commits 1 to 4 cycles apart while older deferred data is being read
+  task automatic test_settle();
+    int c;
+    logic [SeqWidth-1:0] base;
+    c = 4;
+    establish(c, 32'hA00, 16'd8000, 1460);
+    base = iss_of(c) + 1;
+    for (int i = 0; i < 48; i++) begin
+      nxt[c] = nxt[c] + 24;
+      step(1 + i % 4);
+    end
+    for (int i = 0; i < 300 && sch[c] != nxt[c]; i++) step();
+    if (sch[c] != nxt[c]) fail($sformatf("deferred data left at %h, NXT %h", sch[c], nxt[c]));
+    resend_seen.delete();
+    resend_cycle.delete();
+    command_ok(CmdAbort, c);
+    expect_ctl(CtlRstAck, c, base);
+    expect_stop(StopAbort, c);
+    expect_evt(EvtClosed, c, CloseHostAbort, nxt[c]);
+  endtask
+
   initial begin
     clk = 1'b0;
     rst_n = 1'b0;
@@ -548,6 +586,7 @@ module btw_tcp_conn_tb;
     test_retry_limit();
     test_resets();
     test_pending();
+    test_settle();
 
     step(20);
     if (errors == 0) $display("unit-tcp-conn: passed");

@@ -263,6 +263,8 @@ module btw_tcp_tx_tb;
   bit resend_drop_it;
   longint resend_ask_cycle;
   int resend_drop_percent = 0;
+  int resend_force_conn = -1;
+  int unsigned sch_before_claims[NumConns];
   logic [NumConns-1:0][SeqWidth-1:0] una_prev;
   logic [NumConns-1:0][WindowWidth-1:0] wnd_prev;
   bit stale_conn[NumConns];
@@ -747,19 +749,20 @@ module btw_tcp_tx_tb;
     item_t it;
     int unsigned deferred;
     int kind_pick;
-    c = pick_conn(255);
+    c = resend_force_conn >= 0 ? resend_force_conn : pick_conn(255);
     if (c < 0) return;
     it = new();
     it.id = next_id++;
     it.conn = c;
     deferred = m_nxt[c] - m_sch[c];
-    kind_pick = $urandom_range(2);
-    if (deferred != 0 && int'(deferred) > 0 && !view.msg_pending[c] && kind_pick != 1 &&
-        held_item == null) begin
+    kind_pick = resend_force_conn >= 0 ? 0 : $urandom_range(2);
+    // a forced request stands for one computed before a message of its connection was claimed
+    if (deferred != 0 && int'(deferred) > 0 && (!view.msg_pending[c] || resend_force_conn >= 0) &&
+        kind_pick != 1 && held_item == null) begin
       it.kind = kind_pick == 2 ? SlotProbe : SlotNew;
       it.seq = m_sch[c];
       it.length = it.kind == SlotProbe ? 1 : (deferred > 512 ? 512 : int'(deferred));
-      it.length = $urandom_range(it.length, 1);
+      if (resend_force_conn < 0) it.length = $urandom_range(it.length, 1);
     end else if (m_max[c] != una[c]) begin
       int unsigned sent;
       sent = m_max[c] - una[c];
@@ -788,10 +791,10 @@ module btw_tcp_tx_tb;
 
 
   task automatic apply_claims();
+    for (int c = 0; c < NumConns; c++) sch_before_claims[c] = m_sch[c];
     if (slot_msg.claim) begin
       msg_slot = int'(slot_msg.offer_slot);
       msg_item.slot = msg_slot;
-      data_queue[msg_item.conn].push_back(msg_item);
       msg_phase = MsgWrite;
       msg_beat = 0;
     end
@@ -827,21 +830,24 @@ module btw_tcp_tx_tb;
     m_nxt[it.conn] = it.seq + it.length;
   endfunction
 
-  // the grant, from the bench's own pointers
+  // the grant, from the bench's own pointers as they stood before this cycle's claims
   function automatic bit model_grant(input item_t it);
     int unsigned room;
     room = una_prev[it.conn] + 32'(wnd_prev[it.conn]) - it.seq;
-    return takes[it.conn] && m_sch[it.conn] == it.seq && !room[31] && room >= 32'(it.length) &&
+    return takes[it.conn] && sch_before_claims[it.conn] == it.seq && !room[31] &&
+        room >= 32'(it.length) &&
         !stale_conn[it.conn];
   endfunction
 
 
   task automatic apply_writer_events();
-    // message done, drop and decide as driven in this cycle
+    // message done, drop and decide as driven in this cycle; a message is
+    // handed over at its grant, after any resend claimed while it was written
     if (slot_msg.done) begin
       item_t it;
       it = msg_item;
       if (model_grant(it)) begin
+        data_queue[it.conn].push_back(it);
         it.ready = 1'b1;
         it.done_cycle = cycle;
         it.undecided = it.held;
@@ -854,7 +860,6 @@ module btw_tcp_tx_tb;
           timed_item = it;
         end
       end else begin
-        remove_item(it);
         if (!it.held) commit_bytes(it);
         else held_item = it;
         it.resolved = 1'b1;
@@ -987,7 +992,8 @@ module btw_tcp_tx_tb;
 
     case (resend_phase)
       ResendIdle: begin
-        if (resend_enable && $urandom_range(99) < 10) resend_start();
+        if (resend_force_conn >= 0 || (resend_enable && $urandom_range(99) < 10)) resend_start();
+        resend_force_conn = -1;
         if (resend_phase == ResendClaim) begin
           resend_want <= 1'b1;
           resend_kind <= resend_item.kind;
@@ -1318,6 +1324,31 @@ module btw_tcp_tx_tb;
     check(fig_gap <= 1, $sformatf("back-to-back gap of %0d idle cycles", fig_gap));
     back_to_back_gap = fig_gap;
     check(frames_data >= 84, "back-to-back frames missing");
+
+    // A message is claimed while older deferred data waits, and the resend of
+    // that data is claimed after it. SCH then meets the message at its done,
+    // so it is granted, and its frame must follow the resend's.
+    begin
+      int c;
+      int frames_before;
+      c = 2;
+      takes[c] <= 1'b0;
+      step();
+      msg_force_conn = c;
+      msg_force_length = 94;
+      msgs_left = 1;
+      drain(3000);
+      takes[c] <= 1'b1;
+      step();
+      msg_force_length = 196;
+      msgs_left = 1;
+      while (msg_phase != MsgWrite) step();
+      resend_force_conn = c;
+      frames_before = frames_data;
+      drain(3000);
+      check(frames_data == frames_before + 2, "deferred data and the message behind it not both sent");
+      check(m_sch[c] == m_nxt[c], "SCH short of NXT after the deferred data and the message");
+    end
 
     // stretched frames: decisions at every delay, some past MAX_FRAME
     max_frame <= 14'd300;
