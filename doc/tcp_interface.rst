@@ -459,7 +459,8 @@ Scheduling
 
 The transmit port chooses among a full slot, a control frame (SYN, FIN, RST)
 and a pure ACK. A fast-path message goes first, and frames of one connection
-go in the order in which they were handed to slots. A frame of any kind
+go in the order in which they were handed to slots (a resend is handed over
+when it claims its slot, a message at its fast-path grant). A frame of any kind
 waits for at most two frames of other kinds that start after it becomes ready
 to send. A data frame that waits only for an earlier control frame of its own
 connection is ready once that control frame has been chosen. A pure ACK is sent when a
