@@ -521,6 +521,44 @@ module btw_tcp_conn_tb;
     expect_evt(EvtClosed, c, CloseHostAbort, base + 30);
   endtask
 
+  // the timer stops once nothing is outstanding, and the next send starts it at RTO_INIT
+  task automatic test_timer_idle();
+    int c;
+    int sent;
+    logic [SeqWidth-1:0] base;
+    c = 3;
+    establish(c, 32'hB00, 16'd0, 0);
+    base = iss_of(c) + 1;
+
+    // deferred data on a zero window runs the timer for most of RTO_INIT
+    nxt[c] = base + 30;
+    expect_quiet((int'(RtoInit) - 3) * TickCycles);
+
+    // the window opens before the probe, and the data goes as new data
+    segment(SegAck, c, Ack, 32'hB01, base, 16'd100);
+    expect_resend(ResendNew, c, base, 30);
+
+    // nothing is outstanding until MAX moves, so no timer may expire
+    expect_quiet((int'(RtoInit) + 2) * TickCycles);
+
+    // a timer left running from the zero window would expire early here
+    max[c] = base + 30;
+    sent = cycle;
+    for (int i = 0; i < (int'(RtoInit) + 3) * TickCycles && resend_seen.size() == 0; i++) step();
+    if (resend_cycle.size() != 0 && resend_cycle[0] - sent < (int'(RtoInit) - 1) * TickCycles) begin
+      fail($sformatf("retransmission %0d cycles after the send, before RTO_INIT",
+                     resend_cycle[0] - sent));
+    end
+    expect_resend(ResendRetrans, c, base, 30, 0);
+
+    segment(SegAck, c, Ack, 32'hB01, base + 30, 16'd100);
+    expect_quiet((int'(RtoInit) + 2) * TickCycles);
+    command_ok(CmdAbort, c);
+    expect_ctl(CtlRstAck, c, base + 30);
+    expect_stop(StopAbort, c);
+    expect_evt(EvtClosed, c, CloseHostAbort, base + 30);
+  endtask
+
   // a message on its way to the fast path holds deferred data back
   task automatic test_pending();
     int c;
@@ -586,6 +624,7 @@ module btw_tcp_conn_tb;
     test_retry_limit();
     test_resets();
     test_pending();
+    test_timer_idle();
     test_settle();
 
     step(20);

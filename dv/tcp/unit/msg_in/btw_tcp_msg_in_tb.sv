@@ -206,6 +206,11 @@ module btw_tcp_msg_in_tb;
   int open_cycle[Conns];
   int stop_answer_conn[4];
 
+  // watchdog
+  string phase_label;
+  int phase_start;
+  int phase_bound;
+
   // figures
   int max_write_latency;
   int max_ready_wait;
@@ -1097,6 +1102,12 @@ module btw_tcp_msg_in_tb;
     @(negedge clk);
   endtask
 
+  task automatic start_phase(input string name, input int bound);
+    phase_label = name;
+    phase_start = cycle;
+    phase_bound = bound;
+  endtask
+
   task automatic default_knobs();
     gap_pct = 0;
     offer_pct = 100;
@@ -1125,6 +1136,7 @@ module btw_tcp_msg_in_tb;
 
   // directed: every alignment and short length on one connection
   task automatic test_alignment();
+    start_phase("alignment", 40000);
     default_knobs();
     dest_mask = 0;
     bring_up(0, DefaultMss);
@@ -1157,6 +1169,7 @@ module btw_tcp_msg_in_tb;
 
   // directed: the three endings, lone aborts and grammar errors
   task automatic test_endings();
+    start_phase("endings", 12000);
     default_knobs();
     dest_mask = 1;
     bring_up(1, DefaultMss);
@@ -1180,6 +1193,7 @@ module btw_tcp_msg_in_tb;
 
   // directed: the length limit of 512 bytes and of a small venue MSS
   task automatic test_lengths();
+    start_phase("lengths", 4000);
     default_knobs();
     bring_up(2, 100);
     bring_up(3, 1460);
@@ -1203,6 +1217,7 @@ module btw_tcp_msg_in_tb;
   // directed: the first beat waits for room, down to a buffer filled exactly
   task automatic test_room();
     int c = 4;
+    start_phase("room", 6000);
     default_knobs();
     bring_up(c, DefaultMss);
     ack_freeze = 1'b1;
@@ -1242,6 +1257,7 @@ module btw_tcp_msg_in_tb;
 
   // directed: a dead connection never blocks the others
   task automatic test_dead_connection();
+    start_phase("dead connection", 1000);
     default_knobs();
     offer_pct = 0;
     for (int i = 0; i < 20; i++) send_message(6, rand_range(1, 64), 0, 0, 1'b0, 0);
@@ -1254,6 +1270,7 @@ module btw_tcp_msg_in_tb;
 
   // directed: a stop at each offset from a committing, holding and decision beat
   task automatic test_stop_race();
+    start_phase("stop race", 4000);
     default_knobs();
     for (int offset = -3; offset <= 3; offset++) begin
       for (int kind = 0; kind < 3; kind++) begin
@@ -1276,6 +1293,7 @@ module btw_tcp_msg_in_tb;
 
   // random traffic with stops, reopens, backpressure and resets in mid-message
   task automatic test_random(input int rounds, input bit with_resets);
+    start_phase(with_resets ? "random with resets" : "random", 2000 + 60 * rounds);
     default_knobs();
     for (int c = 0; c < Conns; c++)
       if (cs[c] != CsEstab) bring_up(c, chance(30) ? rand_range(1, 600) : DefaultMss);
@@ -1322,15 +1340,15 @@ module btw_tcp_msg_in_tb;
     settle(with_resets ? "random with resets" : "random");
   endtask
 
-  // a hung run fails rather than waits
-  initial begin
-    int limit;
-    limit = 4000000;
-    void'($value$plusargs("cycles=%d", limit));
-    wait (cycle >= limit);
-    $display("[%0d] error: run did not finish, %0d beats queued", cycle, app_q.size());
-    $display("%0d passed, %0d failed", checks - errors, errors + 1);
-    $fatal(1, "msg_in unit test hung");
+  // A phase's cycle budget is about four times its usual length, so that a
+  // hang fails the run by itself.
+  always @(posedge clk) begin
+    if (phase_bound > 0 && cycle - phase_start > phase_bound) begin
+      $display("[%0d] error: phase %s did not finish in %0d cycles, %0d beats queued", cycle,
+               phase_label, phase_bound, app_q.size());
+      $display("%0d passed, %0d failed", checks - errors, errors + 1);
+      $fatal(1, "msg_in unit test hung");
+    end
   end
 
   initial begin

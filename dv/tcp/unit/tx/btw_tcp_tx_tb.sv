@@ -387,6 +387,7 @@ module btw_tcp_tx_tb;
     int payload_len;
     int hdr;
     int natural;
+    int beats;
     logic [5:0] flags;
     int unsigned seq;
     int unsigned ack;
@@ -422,8 +423,15 @@ module btw_tcp_tx_tb;
       it = data_queue[c].pop_front();
       check(it.started, "error frame not seen starting");
       check(it.aborted || it.undecided, "data frame ended with the error flag but not aborted or held");
+      natural = ip + 40 + it.length < 60 ? 60 : ip + 40 + it.length;
+
+      // An error end may come on any beat, but tkeep still drops only bytes past
+      // the padded frame, so the frame is cut on a whole beat or at its own end.
+      beats = (n + 7) / 8;
+      check(n == natural || n == 8 * beats && (8 * beats < natural || 8 * beats - 8 >= natural) ||
+              !it.aborted && n == int'(max_frame), $sformatf(
+            "error frame of %0d bytes ends inside a beat, padded length %0d", n, natural));
       if (!it.aborted) begin
-        natural = ip + 40 + it.length < 60 ? 60 : ip + 40 + it.length;
         check(n == int'(max_frame) || (n == natural && natural >= int'(max_frame)),
               $sformatf("stretch ended at %0d bytes, MAX_FRAME %0d", n, max_frame));
         it.error_ended = 1'b1;
