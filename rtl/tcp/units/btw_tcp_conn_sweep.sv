@@ -35,6 +35,7 @@ module btw_tcp_conn_sweep
   logic read_run;
   logic [RtoWidth-1:0] read_count;
   logic [RtoWidth-1:0] read_rto;
+  logic [RtoWidth-1:0] read_rto_init;
   logic [RtoWidth-1:0] read_backoff;
   logic [RetryWidth-1:0] read_retries;
   logic read_retry_out;
@@ -68,6 +69,7 @@ module btw_tcp_conn_sweep
       read_run <= 1'b0;
       read_count <= '0;
       read_rto <= '0;
+      read_rto_init <= '0;
       read_backoff <= '0;
       read_retries <= '0;
       read_retry_out <= 1'b0;
@@ -87,6 +89,7 @@ module btw_tcp_conn_sweep
       read_run <= timer_run[index];
       read_count <= timer_count[index];
       read_rto <= rto[index];
+      read_rto_init <= cfg[index].rto_init;
       read_backoff <= rto[index][RtoWidth-1] || {rto[index][RtoWidth-2:0], 1'b0} > cfg[index].rto_max ?
           cfg[index].rto_max : {rto[index][RtoWidth-2:0], 1'b0};
       read_retries <= retries[index];
@@ -138,7 +141,9 @@ module btw_tcp_conn_sweep
         act.timer_count = count_left;
       end
     end else if (!needed) begin
+      // an idle timer starts again from RTO_INIT, also after probes backed it off
       act.timer_run = 1'b0;
+      act.rto = read_rto_init;
     end else if (!read_run) begin
       act.timer_run   = 1'b1;
       act.timer_count = read_rto;
