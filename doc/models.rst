@@ -2,9 +2,9 @@ Protocol models
 ===============
 
 The ordering and replay rules of the two-line feed are checked in three Murphi
-models under ``model/``. ``make model`` runs all three, the parking model at
-a short frame gap, and six copies with deliberate faults, outside continuous
-integration. Each copy must give a counterexample, and a copy that the fault's
+models under ``model/``, and the send side of the order-entry TCP engine in a
+fourth. ``make model`` runs all four, the parking model at a short frame gap,
+and eleven copies with deliberate faults, outside continuous integration. Each copy must give a counterexample, and a copy that the fault's
 edit leaves unchanged fails the run.
 
 Feed model
@@ -216,6 +216,81 @@ minutes, so a line's third frame is left out. A copy that stays parked after
 its own frame's good verdict can therefore be replayed only by the other
 line's second frame, and a hold can delay at most one later frame of its line.
 
+TCP send model
+--------------
+
+``btw_tcp_send.m`` models the send side of one connection: the message unit
+with its grammar, the send buffer, the two payload slots, the wire, the venue,
+the connection unit's resend requests and CLOSE. The five pointers UNA, MAX,
+SCH, NXT and SPEC are kept as plain numbers over a short sequence space, and
+the send buffer is indexed by the number modulo its size. The model is not
+timed. Its steps interleave in every order, which covers both outcomes
+wherever the specification leaves the order of two events in one cycle free.
+
+A message has one or two units and takes a free slot at its first beat, when
+the connection takes messages and NXT − UNA leaves room for the longest
+message plus one word. Its units are written to the buffer at once. A message
+ends with a commit, a hold followed by a commit or abort decision, or an
+abort. At a committing or holding last beat the fast path is granted by the
+specification's rule (SCH at the message's first unit and the window covering
+it), and otherwise the slot is freed. The connection unit hands deferred data
+from SCH to a free slot whenever the window allows, and retransmits one
+segment from UNA at any time while data is unacknowledged. A resend reads the
+buffer when it claims its slot.
+
+The wire carries one frame at a time, in the order in which slots were handed
+over. A committed frame ends good. An undecided frame can reach the stretch
+limit at any time and end with the error flag, and an abort or a rejection
+ends it with the error flag at once. A frame with the error flag sets SCH back
+to its first unit, and so does a granted message that is dropped before its
+frame starts. The venue takes a good frame that reaches its next expected unit
+(trimming the overlap), drops one beyond it, may lose any good frame, and
+acknowledges any prefix of what it has taken. CLOSE stops the message unit,
+fixes the final NXT and rejects an open or undecided message at its end. The
+FIN goes once MAX reaches the final NXT and the wire is idle, and the venue
+takes it once its stream has reached it.
+
+The model checks these properties:
+
+* UNA ≤ MAX ≤ SCH ≤ SPEC and MAX ≤ NXT ≤ SPEC after every step,
+* SPEC − UNA never exceeds the buffer less one word,
+* every good frame carries the committed units of its sequence numbers, which
+  covers aborted data and units lost to a buffer wrap,
+* a frame other than a retransmission never repeats a unit that an earlier
+  good frame carried,
+* the venue's stream stays within MAX and NXT,
+* no unit is committed beyond the FIN, and no good frame after the FIN carries
+  data beyond it,
+* a slot has exactly one owner, a slot that holds new data lies below SCH,
+  and a slot is never both on the wire and waiting,
+* from every state the venue can reach the whole committed stream, with UNA
+  at NXT and the FIN taken after a close (a liveness property, which holds
+  when nothing more is lost), and a state with work left always has a step to
+  take.
+
+A unit is smaller than a buffer word, so that a message can end inside a word
+and UNA can lie inside one, which is what the one-word gap protects. The sizes
+are nine units of sequence space, words of two units, a buffer of three words,
+messages of one or two units and a constant window of three units. The window
+is below the buffer less one word, so it can refuse the fast path. The run
+explores 34,276 states in under a second on 8 threads. With eleven units it
+explores 50,869 states.
+
+These choices were made in writing the model:
+
+* Writing a word keeps the units of the same lap below the unit written, as
+  the message unit holds the current word, and writes the units above it with
+  no valid data. The unit of the previous lap that shares the word is lost.
+* Acknowledged units are cleared in the buffer, so a read of one is caught.
+* Only one retransmission holds a slot at a time.
+* The FIN is not lost, because its resend by the timer is not modelled.
+
+The model leaves out the second connection and its competition for the slots
+and the wire, control frames other than the FIN, window probes and updates,
+timers and the retry limit, ABORT and moves to CLOSED, send buffer errors,
+rejection by length or grammar, the scheduler's bound of two frames, and every
+cycle count in the figures.
+
 Findings
 --------
 
@@ -273,3 +348,38 @@ Findings
        order fails at gaps up to 3 cycles with two and three copies per line.
        With the hold it passes at every gap run, and ``park_short`` shows a
        record being held.
+   * - The fast path keyed to MAX sends every message twice, once on the
+       fast path and once as deferred data, because the bytes of a granted
+       message stay in [MAX, NXT) until its frame ends (review finding T1).
+     - The transmit unit owns SCH. The fast path needs SCH at the message's
+       first byte, and deferred data is [SCH, NXT).
+     - ``fault_tcp_fast_path_max`` in the TCP send model; ``t1_fast_path``
+       and ``b2b_tx`` in the top-level tests.
+   * - Without the free word, a message that ends in the word holding UNA
+       overwrites an unacknowledged unit, and the retransmission or deferred
+       send of that unit carries wrong data in a good frame (review finding
+       T2).
+     - SPEC − UNA never exceeds the buffer less one word, and the first beat
+       waits for 512 bytes plus one word.
+     - ``fault_tcp_no_gap``, with UNA one unit into a word; ``t2_wrap``.
+   * - A FIN sent at NXT once MAX reaches it, with the message unit still
+       taking messages, is followed by a commit (review finding T3).
+     - CLOSE stops the message unit, which answers with the final NXT, and
+       the FIN carries that NXT.
+     - ``fault_tcp_fin_no_stop``; ``t3_close_race``.
+   * - A stretching frame that ends with the error flag and leaves SCH at its
+       end puts SCH above SPEC once its message is aborted.
+     - A frame that ends with the error flag sets SCH back to its first
+       sequence number.
+     - ``fault_tcp_error_keeps_sch``; ``figures``, which reaches
+       ``stretch_abort`` and ``sch_back_abort``.
+   * - A held message granted the fast path and aborted before its frame
+       starts leaves SCH above SPEC. A later message at that sequence number
+       is refused the fast path, and its first units are never handed to a
+       frame. The specification freed the slot but did not say that SCH
+       moves back.
+     - When a granted message is aborted or rejected before its frame
+       starts, its slot is freed and SCH is set back to the message's first
+       sequence number.
+     - ``fault_tcp_drop_keeps_sch``; ``endings`` and ``figures``, which reach
+       ``sch_back_abort``.

@@ -5,11 +5,13 @@ CFLAGS ?= -O2 -mcx16
 THREADS ?= $(shell nproc)
 
 FAULTS = fault_no_e_forward fault_park_twice fault_replay_committed \
-  fault_replay_first fault_park_own fault_no_interlock
+  fault_replay_first fault_park_own fault_no_interlock \
+  fault_tcp_fast_path_max fault_tcp_no_gap fault_tcp_fin_no_stop \
+  fault_tcp_error_keeps_sch fault_tcp_drop_keeps_sch
 
-.PHONY: all feed pipe park park_short counterexamples
+.PHONY: all feed pipe park park_short tcp counterexamples
 
-all: feed pipe park park_short counterexamples
+all: feed pipe park park_short tcp counterexamples
 
 $(BUILD)/%: %.m
 	@mkdir -p $(BUILD)
@@ -40,6 +42,9 @@ $(BUILD)/park_short: $(BUILD)/park_short.m
 
 park_short: $(BUILD)/park_short
 	$(BUILD)/park_short > $(BUILD)/park_short.log 2>&1; status=$$?; grep -h 'cover' $(BUILD)/park_short.log; tail -4 $(BUILD)/park_short.log; exit $$status
+
+tcp: $(BUILD)/btw_tcp_send
+	$(BUILD)/btw_tcp_send > $(BUILD)/tcp.log 2>&1; status=$$?; tail -4 $(BUILD)/tcp.log; exit $$status
 
 # deliberate faults in copies of the models: each must give a counterexample.
 # A copy identical to its model fails the target.
@@ -77,6 +82,35 @@ $(BUILD)/fault_no_interlock.m: btw_window_park.m
 	sed -e 's/^  FRAME_GAP: 9;/  FRAME_GAP: 2;/' -e 's/^  QUEUE: 1;/  QUEUE: 2;/' \
 	  -e 's/^  INTERLOCK: true;/  INTERLOCK: false;/' $< > $@
 	[ $$(diff $< $@ | grep -c '^>') -eq 3 ]
+
+# the fast path and the deferred data keyed to MAX, with no SCH
+$(BUILD)/fault_tcp_fast_path_max.m: btw_tcp_send.m
+	@mkdir -p $(BUILD)
+	sed 's/^  SCH_KEY: true;/  SCH_KEY: false;/' $< > $@
+	! cmp -s $< $@
+
+# the first beat waits only for the message's own room, with no free word
+$(BUILD)/fault_tcp_no_gap.m: btw_tcp_send.m
+	@mkdir -p $(BUILD)
+	sed 's/^  GAP: true;/  GAP: false;/' $< > $@
+	! cmp -s $< $@
+
+# CLOSE sends the FIN at NXT once MAX reaches it and never stops the messages
+$(BUILD)/fault_tcp_fin_no_stop.m: btw_tcp_send.m
+	@mkdir -p $(BUILD)
+	sed 's/^  CLOSE_STOPS: true;/  CLOSE_STOPS: false;/' $< > $@
+	! cmp -s $< $@
+
+$(BUILD)/fault_tcp_error_keeps_sch.m: btw_tcp_send.m
+	@mkdir -p $(BUILD)
+	sed 's/^  ERROR_RESTORES: true;/  ERROR_RESTORES: false;/' $< > $@
+	! cmp -s $< $@
+
+# a granted message aborted before its frame starts frees the slot only
+$(BUILD)/fault_tcp_drop_keeps_sch.m: btw_tcp_send.m
+	@mkdir -p $(BUILD)
+	sed 's/^  DROP_RESTORES: true;/  DROP_RESTORES: false;/' $< > $@
+	! cmp -s $< $@
 
 counterexamples: $(addprefix $(BUILD)/,$(addsuffix .m,$(FAULTS)))
 	@for fault in $(FAULTS); do \
