@@ -429,7 +429,9 @@ A held message's frame can start before its decision:
   is sent whole, and ends with the error flag when its message is still
   undecided at its last beat.
 * A decision that arrives before the frame has started either lets it go
-  normally (commit) or frees its slot without sending it (abort).
+  normally (commit) or frees its slot without sending it and sets SCH back to
+  the message's first sequence number (abort). A granted message rejected by
+  a stop before its frame starts is treated the same way.
 
 The last beat of a stretching frame is presented at most 2 cycles after its
 decision beat is accepted. A decision accepted in the cycle in which the
