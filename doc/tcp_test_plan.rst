@@ -66,7 +66,7 @@ and the event queue, and compares them with the reference model.
    * - Receive parsing with the optional tag, IPv4 and TCP checks, the
        4-tuple match, the MSS option of a SYN-ACK and the drop counters
      - ``unit-tcp-rx``
-     - ``faults``, ``full_rate``, ``b2b_rx``
+     - ``rx_drops``, ``faults``, ``full_rate``, ``b2b_rx``
    * - Receive sequence state, trimming of an overlapping segment, cut-through
        delivery with the discard flag, the ``m_rx`` FIFO fit check and the
        discard beat after reset
@@ -178,7 +178,7 @@ was undecided and no ending applied to that beat.
      - ``endings``
    * - ``grammar_after_hold``
      - a beat without ``tlast`` after a holding last beat
-     - none
+     - ``endings``
    * - ``outcome_commit``
      - a ``COMMIT`` status
      - ``smoke``
@@ -207,7 +207,7 @@ was undecided and no ending applied to that beat.
      - ``t3_close_race``
    * - ``stop_on_holding_beat``
      - the same in the cycle of a holding last beat
-     - none
+     - ``t3_close_race``
    * - ``fast_path_granted``
      - a message's payload complete in its slot with the fast path granted
      - ``smoke``
@@ -235,7 +235,7 @@ was undecided and no ending applied to that beat.
    * - ``sch_back_resend_drop``
      - SCH set back by a resend of new data or a probe whose slot is dropped
        before it is full
-     - none
+     - ``bitflip``
    * - ``ack_at_frame_end``
      - a pure ACK's summary in the cycle in which a frame's last beat moves
      - ``ack_frame_end``, ``full_rate``
@@ -263,7 +263,7 @@ was undecided and no ending applied to that beat.
      - ``t2_wrap``, ``lifecycle``
    * - ``timeout_syn``
      - the retransmission timer resending a SYN
-     - none
+     - ``lifecycle``
    * - ``zero_window_probe``
      - the retransmission timer asking for a window probe
      - ``close_deferred``
@@ -293,13 +293,13 @@ was undecided and no ending applied to that beat.
      - ``lifecycle``
    * - ``config_refused``
      - a configuration write to a connection that is not CLOSED
-     - none
+     - ``lifecycle``
    * - ``command_refused``
      - a command that the connection's state refuses
-     - none
+     - ``lifecycle``
    * - ``event_queue_overflow``
      - an event lost because the event queue is full
-     - none
+     - ``lifecycle``
    * - ``segment_syn_ack``
      - a summary of kind SYN-ACK
      - ``smoke``
@@ -320,7 +320,7 @@ was undecided and no ending applied to that beat.
      - ``lifecycle``
    * - ``segment_other``
      - a summary of a segment that is otherwise dropped or only answered
-     - none
+     - ``rx_drops``
    * - ``overlap_trimmed``
      - an in-order segment with payload that starts below RCV.NXT
      - ``overlap``
@@ -329,13 +329,13 @@ was undecided and no ending applied to that beat.
      - ``rx_fail_b2b``
    * - ``rx_drop_ip``
      - an ``RX_DROP_IP`` increment
-     - none
+     - ``rx_drops``
    * - ``rx_drop_tcp``
      - an ``RX_DROP_TCP`` increment
      - ``rx_fail_b2b``
    * - ``rx_drop_match``
      - an ``RX_DROP_MATCH`` increment
-     - none
+     - ``rx_drops``
    * - ``rx_drop_fifo``
      - an ``RX_DROP_FIFO`` increment, a segment that fails the FIFO fit
        check
@@ -366,18 +366,6 @@ the known-issue list (``dv/tcp/tests/known_issues.txt``) may fail and then
 adds no data. Any other failing run also adds no data and fails the target
 after the report is printed.
 
-Ten points have no top-level test yet. ``config_refused``,
-``command_refused`` and ``event_queue_overflow`` are exercised by
-``unit-tcp-ctrl`` only, ``segment_other``, ``rx_drop_ip`` and
-``rx_drop_match`` by ``unit-tcp-rx`` only, and ``stop_on_holding_beat`` by
-``unit-tcp-msg_in`` only. ``endings`` draws a grammar error after a holding
-beat at random, and seed 1 draws none, so ``grammar_after_hold`` is not hit.
-``timeout_syn`` needs a venue that stays silent after a SYN, and
-``sch_back_resend_drop`` needs a double-bit error in a word of deferred data
-or a probe rather than of a retransmission. None of them is listed in
-``coverage/unmet.txt``, so ``make coverage`` fails until a test reaches each
-of them.
-
 Top-level tests
 ---------------
 
@@ -397,7 +385,9 @@ Top-level tests
    * - ``endings``
      - 300 messages of 1 to 530 bytes with every ending, grammar errors,
        lone abort beats and gaps in the stream, one connection closed and one
-       with the sequence space wrapping.
+       with the sequence space wrapping, then held messages followed by beats
+       without ``tlast``, which must give ``REJ_GRAMMAR`` and let the next
+       message commit.
    * - ``faults``
      - Loss, duplication, reordering and corruption both ways on four
        connections, with venue data while messages run. Each connection's
@@ -410,11 +400,17 @@ Top-level tests
      - Open, both closes, RST from and to the venue, the retry limit, ABORT
        during a stretching frame, a refused SYN-ACK and ABORT in SYN-SENT,
        reopen, and a reset alone in mid-traffic with an access in the first
-       cycle after it.
+       cycle after it. Configuration writes outside CLOSED and refused
+       commands must return SLVERR and change nothing. A silent venue must
+       see the SYN resent with a doubling timeout and then an RST alone at
+       ISS + 1 with reason ``RETRY_LIMIT``. Seventeen events with nobody
+       reading the queue must set ``evq_overflow`` and lose the last one,
+       with ``irq`` following ``IRQ_ENABLE``.
    * - ``bitflip``
      - A single bit flipped in a send buffer word about to be resent must be
        corrected and counted, and a double flip must close the connection
-       with ``BUF_ERROR``.
+       with ``BUF_ERROR``, also when it is in deferred data. No byte of that
+       data may reach the venue in a good frame.
    * - ``reset_mid``
      - A reset of 1 to 6 cycles in mid-traffic on four connections with
        venue data, then traffic again against the restarted model.
@@ -438,8 +434,9 @@ Top-level tests
        committed bytes (T2).
    * - ``t3_close_race``
      - CLOSE and ABORT applied from 2 cycles before to 2 cycles after a
-       committing last beat, every offset reached, and CLOSE during a
-       stretching frame. The FIN must carry the final NXT (T3).
+       committing last beat and a holding last beat, every offset reached,
+       and CLOSE during a stretching frame. A held message must then be
+       rejected (``REJ_CONN``), and the FIN must carry the final NXT (T3).
    * - ``t4_dead_conn``
      - A muted connection with a full buffer reaches the retry limit. A
        message to it must be rejected and one to another connection
@@ -476,3 +473,9 @@ Top-level tests
    * - ``close_deferred``
      - CLOSE while committed data waits on a zero window. No FIN may leave
        before the window opens and the deferred data is sent.
+   * - ``rx_drops``
+     - Frames with each IPv4 fault, TCP faults and no matching connection,
+       alone and in pairs, on a tagged and an untagged connection. Each drop
+       counter must move by the first failing row. A SYN in ESTABLISHED must
+       be answered with one pure ACK, and a segment without ACK must be
+       dropped with no answer and nothing delivered.

@@ -25,7 +25,7 @@ TCP_REGRESS_SIMS ?= sim vl
 TCP_REGRESS_TESTS ?= smoke spec endings faults full_rate lifecycle bitflip reset_mid \
 	b2b_tx b2b_rx fast_retrans figures t1_fast_path t2_wrap t3_close_race t4_dead_conn \
 	t5_rx_reset lone_abort ack_frame_end window_zero overlap rx_fail_b2b len_512_513 \
-	close_mid_msg buffer_full close_deferred
+	close_mid_msg buffer_full close_deferred rx_drops
 TCP_REGRESS_SEEDS ?= 1
 TCP_MODEL_TESTS ?= tcp-model tcp-venue
 

@@ -138,6 +138,54 @@ class btw_tcp_tb_corner_tests extends btw_tcp_tb_tests;
     for (int offset = -2; offset <= 2; offset++)
       env.check(offsets.exists(offset), $sformatf("CLOSE applied %0d cycles from the last beat", offset));
 
+    // the same against a holding last beat: the decision comes after the stop, so REJ_CONN
+    offsets.delete();
+    for (int attempt = 0; attempt < 12; attempt++) begin
+      btw_tcp_tb_msg msg;
+      int resp;
+      bit use_abort = attempt % 4 == 3;
+      env.connect(c);
+      env.send_msg(c, 16);
+      env.drain();
+      msg = env.make_msg(c, 64, EndHold, 1'b1, 8);
+      env.set_takes(c, TcpmTakesRace);
+      fork
+        env.app.push(msg);
+        begin
+          repeat (attempt) @(negedge env.ctl.clk);
+          env.host.write(RegCommand, {22'h0, use_abort ? CmdAbort : CmdClose, 5'h0, 3'(c)}, resp,
+                         0);
+        end
+      join
+      env.wait_app();
+      for (int i = 0; i < 100; i++) @(posedge env.ctl.clk);
+      env.set_takes(c, TcpmTakesNo);
+      if (msg.last_cycle >= 0) begin
+        int offset = int'(env.host.command_applied - msg.last_cycle);
+        offsets[offset] = 1;
+        if (offset >= -2 && offset <= 2)
+          env.check(msg.outcome == MsgRejConn, $sformatf(
+                    "held message with %s applied %0d cycles from its holding beat: outcome %0d, expected REJ_CONN",
+                    use_abort ? "ABORT" : "CLOSE", offset, msg.outcome));
+      end
+      if (use_abort) begin
+        env.expect_closed(c, CloseHostAbort);
+      end else begin
+        for (int i = 0; i < 20000 && !venue_fin_seen(c); i++) @(posedge env.ctl.clk);
+        env.check(venue_fin_seq(c) == tcpm_nxt(c), $sformatf(
+                  "FIN at 0x%08x, final NXT 0x%08x", venue_fin_seq(c), tcpm_nxt(c)));
+        env.drain();
+        env.check_streams();
+        venue_fin(c);
+        env.expect_closed(c, CloseNormal);
+      end
+      env.tracked[c] = 1'b0;
+      c = (c + 1) % 8;
+    end
+    for (int offset = -2; offset <= 2; offset++)
+      env.check(offsets.exists(offset), $sformatf(
+                "CLOSE or ABORT applied %0d cycles from a holding beat", offset));
+
     // a close while a held message's frame stretches
     env.connect(c);
     env.app.push(env.make_msg(c, 64, EndHold, 1'b1, 200));
@@ -377,6 +425,187 @@ class btw_tcp_tb_corner_tests extends btw_tcp_tb_tests;
     env.final_checks();
   endtask
 
+  function void fix_ip_sum(btw_tcp_tb_frame f, int io);
+    int unsigned sum;
+    f.data[io+10] = 0;
+    f.data[io+11] = 0;
+    sum = f.ones_sum(io, 20, 0);
+    f.data[io+10] = byte'(~sum >> 8);
+    f.data[io+11] = byte'(~sum);
+  endfunction
+
+  // a pure ACK of c with one fault: an IPv4 field (with a good header checksum unless the
+  // checksum is the fault), the TCP header, or the 4-tuple
+  function btw_tcp_tb_frame faulty(int c, string fault);
+    btw_tcp_tb_frame f = venue_ack(c, env.sent_end[c], env.last_window[c]);
+    int io = f.ip_offset;
+    int to = f.tcp_offset;
+    f.name = fault;
+    case (fault)
+      "ethertype": begin
+        f.data[io-2] = 8'h86;
+        f.data[io-1] = 8'hDD;
+      end
+      "version": f.data[io] = 8'h65;
+      "ihl": f.data[io] = 8'h46;
+      "ip_sum": f.data[io+10] = ~f.data[io+10];
+      "more_fragments": f.data[io+6] = f.data[io+6] | 8'h20;
+      "fragment_offset": f.data[io+7] = 8'h01;
+      "protocol": f.data[io+9] = 8'd17;
+      "short_total": f.data[io+3] = 8'd39;
+      "long_total": begin
+        f.data[io+2] = byte'((f.data.size() - io + 1) >> 8);
+        f.data[io+3] = byte'(f.data.size() - io + 1);
+      end
+      "tcp_sum": f.data[to+16] = ~f.data[to+16];
+      "data_offset": f.data[to+12] = 8'hF0;
+      "src_port": f.data[to+1] = f.data[to+1] ^ 8'h40;
+      "dst_port": f.data[to+3] = f.data[to+3] ^ 8'h40;
+      "src_ip": f.data[io+15] = f.data[io+15] ^ 8'h40;
+      "dst_ip": f.data[io+19] = f.data[io+19] ^ 8'h40;
+      "dst_mac": f.data[5] = f.data[5] ^ 8'h55;
+      default: ;
+    endcase
+    if (fault != "ip_sum" && fault != "ethertype") fix_ip_sum(f, io);
+    // a changed port or address keeps a good TCP checksum, so the frame fails only its match
+    if (fault inside {"src_port", "dst_port", "src_ip", "dst_ip"}) begin
+      int unsigned sum;
+      f.data[to+16] = 0;
+      f.data[to+17] = 0;
+      sum = f.tcp_sum(f.field(io + 12, 4), f.field(io + 16, 4), to, 20);
+      f.data[to+16] = byte'(~sum >> 8);
+      f.data[to+17] = byte'(~sum);
+    end
+    void'(f.parse());
+    return f;
+  endfunction
+
+  // receive drops by the first failing row, and segments that are only answered or dropped
+  task test_rx_drops();
+    string ip_faults[$] = '{"ethertype", "version", "ihl", "ip_sum", "more_fragments",
+                            "fragment_offset", "protocol", "short_total", "long_total"};
+    string tcp_faults[$] = '{"tcp_sum", "data_offset"};
+    string match_faults[$] = '{"src_port", "dst_port", "src_ip", "dst_ip"};
+    int rows[4] = '{CntRxDropMac, CntRxDropIp, CntRxDropTcp, CntRxDropMatch};
+    int want[4];
+    int unsigned earlier[4];
+    int unsigned value;
+    int unsigned rcv_nxt;
+    env.setup();
+    env.connect(0);
+    env.connect(1);
+    env.configure(2);
+    foreach (rows[r]) env.counter(rows[r], earlier[r]);
+
+    // each fault alone, and two faults where the first row wins
+    for (int c = 0; c <= 1; c++) begin
+      btw_tcp_tb_frame f;
+      foreach (ip_faults[k]) begin
+        f = faulty(c, ip_faults[k]);
+        env.check(f.verdict == VerdictIp, $sformatf("testbench parse of %s", ip_faults[k]));
+        env.rx.push(f);
+        want[1]++;
+      end
+      foreach (tcp_faults[k]) begin
+        env.rx.push(faulty(c, tcp_faults[k]));
+        want[2]++;
+      end
+      foreach (match_faults[k]) begin
+        f = faulty(c, match_faults[k]);
+        f.conn = -1;
+        env.rx.push(f);
+        want[3]++;
+      end
+      f = faulty(c, "protocol");
+      f.corrupt(1'b1);
+      env.rx.push(f);
+      want[0]++;
+      f = faulty(c, "more_fragments");
+      f.data[f.tcp_offset+16] = ~f.data[f.tcp_offset+16];
+      void'(f.parse());
+      env.rx.push(f);
+      want[1]++;
+      f = faulty(c, "src_port");
+      f.data[f.tcp_offset+16] = ~f.data[f.tcp_offset+16];
+      void'(f.parse());
+      f.conn = -1;
+      env.rx.push(f);
+      want[2]++;
+      env.rx.push(faulty(c, "dst_mac"));
+    end
+
+    // the 4-tuple of a configured connection that is CLOSED
+    env.rx.push(venue_ack(2, 0, 65535));
+    want[3]++;
+    for (int i = 0; i < 20000 && !env.rx.idle(); i++) @(posedge env.ctl.clk);
+    repeat (100) @(posedge env.ctl.clk);
+    foreach (rows[r]) begin
+      env.counter(rows[r], value);
+      env.check(value - earlier[r] == want[r], $sformatf("counter %0d: %0d more, expected %0d",
+                                                      rows[r], value - earlier[r], want[r]));
+    end
+
+    // a SYN in ESTABLISHED is answered with a pure ACK, a segment without ACK is dropped
+    for (int c = 0; c <= 1; c++) begin
+      btw_tcp_tb_frame f;
+      byte unsigned payload[$];
+      int first;
+      int answers;
+      env.conn_read(c, ConnRcvNxt, rcv_nxt);
+      env.check(rcv_nxt == venue_next(c), $sformatf("RCV_NXT 0x%08x of connection %0d", rcv_nxt,
+                                                    c));
+      for (int k = 0; k < 2; k++) begin
+        first = env.frames.size();
+        f = new();
+        f.build(env.venue_mac(c), env.engine_mac(c), env.tag_enable[c], 100 + c,
+                VenueIpBase + c, EngineIp, VenuePortBase + c, EnginePortBase + c,
+                k == 0 ? env.venue_iss[c] : venue_next(c), k == 0 ? 0 : env.sent_end[c],
+                k == 0 ? 8'h02 : 8'h12, env.last_window[c], payload, 1460);
+        f.conn = c;
+        env.rx.push(f);
+        repeat (1000) @(posedge env.ctl.clk);
+        answers = 0;
+        for (int j = first; j < env.frames.size(); j++) begin
+          if (env.frames[j].conn != c) continue;
+          answers++;
+          env.check(!env.frames[j].error && env.frames[j].flags == (1 << FlagAck) &&
+                    env.frames[j].length == 0 && env.frames[j].seq == env.sent_end[c] &&
+                    env.frames[j].ack == venue_next(c), $sformatf(
+                    "answer to a SYN on connection %0d: flags 0x%02x seq 0x%08x ack 0x%08x length %0d, expected a pure ACK at 0x%08x of 0x%08x",
+                    c, env.frames[j].flags, env.frames[j].seq, env.frames[j].ack,
+                    env.frames[j].length, env.sent_end[c], venue_next(c)));
+        end
+        env.check(answers == 1, $sformatf("%0d frames answer a SYN on connection %0d", answers,
+                                          c));
+      end
+
+      for (int i = 0; i < 20; i++) payload.push_back(byte'(rng.below(256)));
+      first = env.frames.size();
+      f.build(env.venue_mac(c), env.engine_mac(c), env.tag_enable[c], 100 + c, VenueIpBase + c,
+              EngineIp, VenuePortBase + c, EnginePortBase + c, venue_next(c), 0, 8'h08,
+              env.last_window[c], payload);
+      f.conn = c;
+      env.rx.push(f);
+      repeat (1000) @(posedge env.ctl.clk);
+      for (int j = first; j < env.frames.size(); j++)
+        env.check(env.frames[j].conn != c, $sformatf(
+                  "frame with flags 0x%02x after a segment without ACK on connection %0d",
+                  env.frames[j].flags, c));
+      env.conn_read(c, ConnState, value);
+      env.check(value[3:0] == StEstablished, $sformatf("connection %0d state %0d", c, value[3:0]));
+      env.reg_expect(env.conn_reg(c, ConnRcvNxt), venue_next(c), 32'hFFFF_FFFF, " (RCV_NXT)");
+    end
+
+    // both connections still carry data each way
+    foreach (env.rx_exact[c]) env.rx_exact[c] = c < 2;
+    for (int c = 0; c <= 1; c++) begin
+      env.venue_send(c, 300);
+      env.send_msg(c, 100);
+    end
+    env.drain();
+    env.final_checks();
+  endtask
+
   // the three message figures, one message at a time on an idle wire
   task test_figures();
     env.setup();
@@ -412,6 +641,7 @@ class btw_tcp_tb_corner_tests extends btw_tcp_tb_tests;
       "buffer_full": test_buffer_full();
       "close_deferred": test_close_deferred();
       "figures": test_figures();
+      "rx_drops": test_rx_drops();
       default: super.run(name);
     endcase
   endtask

@@ -142,7 +142,32 @@ class btw_tcp_tb_tests;
     env.connect(1, 32'hFFFF_FF00, 1460);
     traffic(conns, 300, 30, 20, 1, 530, 10, 20, 5, 10);
     env.drain();
+    grammar_after_hold(0);
     env.final_checks();
+  endtask
+
+  // a held message followed by beats without tlast: REJ_GRAMMAR, discarded through tlast
+  task grammar_after_hold(int c);
+    btw_tcp_tb_msg held[$];
+    btw_tcp_tb_msg next[$];
+    for (int i = 0; i < 3; i++) begin
+      btw_tcp_tb_msg msg = env.make_msg(c, rng.range(1, 200), EndHold);
+      msg.grammar = GrammarAfterHold;
+      held.push_back(msg);
+      env.app.push(msg);
+      msg = env.make_msg(c, rng.range(1, 200));
+      next.push_back(msg);
+      env.app.push(msg);
+    end
+    env.drain();
+    foreach (held[i]) begin
+      env.check(held[i].outcome == MsgRejGrammar, $sformatf(
+                "held message %0d with beats after it: outcome %0d, expected REJ_GRAMMAR", i,
+                held[i].outcome));
+      env.check(next[i].outcome == MsgCommit, $sformatf(
+                "message after the discarded beats %0d: outcome %0d, expected COMMIT", i,
+                next[i].outcome));
+    end
   endtask
 
   // loss, duplication, reordering and corruption both ways
@@ -269,6 +294,10 @@ class btw_tcp_tb_tests;
     env.expect_closed(6, CloseHostAbort);
     env.tracked[6] = 1'b0;
 
+    config_locked(2);
+    syn_timeout(5);
+    event_overflow(3);
+
     // reopen
     env.connect(0);
     for (int i = 0; i < 5; i++) env.send_msg(0, rng.range(1, 300));
@@ -286,6 +315,156 @@ class btw_tcp_tb_tests;
     traffic('{0, 7}, 40, 20, 10);
     env.drain();
     env.final_checks();
+  endtask
+
+  // configuration writes and commands refused outside their states
+  task config_locked(int c);
+    int offsets[$] = '{ConnLocalMacHi, ConnLocalMacLo, ConnRemoteMacHi, ConnRemoteMacLo, ConnTag,
+                       ConnLocalIp, ConnRemoteIp, ConnPorts, ConnIss, ConnWindow, ConnRto,
+                       ConnRetry};
+    int unsigned original[$];
+    int unsigned data;
+    env.connect(c);
+    foreach (offsets[k]) begin
+      env.conn_read(c, offsets[k], data);
+      original.push_back(data);
+    end
+    foreach (offsets[k]) env.reg_write(env.conn_reg(c, offsets[k]), ~original[k], 2);
+    foreach (offsets[k])
+      env.reg_expect(env.conn_reg(c, offsets[k]), original[k], 32'hFFFF_FFFF, $sformatf(
+                     " (connection %0d register 0x%02x after a refused write)", c, offsets[k]));
+    env.command(c, CmdOpen, 2);
+    env.conn_read(c, ConnState, data);
+    env.check(data[3:0] == StEstablished && data[StateTakes], $sformatf(
+              "connection %0d still ESTABLISHED and taking messages after a refused OPEN (0x%03x)",
+              c, data));
+    env.send_msg(c, 50);
+    env.drain();
+    close_both(c);
+    env.command(c, CmdClose, 2);
+    env.command(c, CmdAbort, 2);
+    env.conn_read(c, ConnState, data);
+    env.check(data[3:0] == StClosed, $sformatf("connection %0d CLOSED after refused commands", c));
+  endtask
+
+  // a silent venue: the SYN is resent with backoff, then RST alone and RETRY_LIMIT
+  task syn_timeout(int c);
+    int saved[3] = '{env.rto_init, env.rto_max, env.retry_limit};
+    int timeouts[$];
+    int first = env.frames.size();
+    int rto;
+    longint previous;
+    int syns = 0;
+    int resets = 0;
+    int k = 0;
+    env.rto_init = 4;
+    env.rto_max = 12;
+    env.retry_limit = 3;
+    env.configure(c);
+    env.rto_init = saved[0];
+    env.rto_max = saved[1];
+    env.retry_limit = saved[2];
+    venue_mute(c, 1);
+    env.open(c);
+    repeat (20) @(posedge env.ctl.clk);
+    env.command(c, CmdClose, 2);
+    env.reg_write(env.conn_reg(c, ConnIss), env.iss[c] + 1000, 2);
+    env.reg_expect(env.conn_reg(c, ConnIss), env.iss[c], 32'hFFFF_FFFF, " (ISS in SYN-SENT)");
+    env.expect_closed(c, CloseRetryLimit, 100000);
+    env.tracked[c] = 1'b0;
+    venue_mute(c, 0);
+
+    // RTO of 4 ticks doubling to a cap of 12 with 3 retries, then the RST
+    rto = 4;
+    for (int i = 0; i < 4; i++) begin
+      timeouts.push_back(rto);
+      rto = rto * 2 > 12 ? 12 : rto * 2;
+    end
+    for (int i = first; i < env.frames.size(); i++) begin
+      btw_tcp_tb_txframe_t f = env.frames[i];
+      if (f.conn != c) continue;
+      if (f.flags == (1 << FlagSyn)) begin
+        env.check(!f.error && f.seq == env.iss[c] && f.ack == 0, $sformatf(
+                  "SYN of connection %0d: seq 0x%08x ack 0x%08x error %0b", c, f.seq, f.ack,
+                  f.error));
+        syns++;
+      end else if (f.flags == (1 << FlagRst)) begin
+        env.check(!f.error && f.seq == env.iss[c] + 1 && f.ack == 0, $sformatf(
+                  "RST of connection %0d in SYN-SENT: seq 0x%08x ack 0x%08x, expected 0x%08x and 0",
+                  c, f.seq, f.ack, env.iss[c] + 1));
+        resets++;
+      end else begin
+        env.check(0, $sformatf("frame with flags 0x%02x from connection %0d in SYN-SENT", f.flags,
+                               c));
+        continue;
+      end
+      if (syns + resets > 1 && k < timeouts.size()) begin
+        int low = timeouts[k] * env.tick - 40;
+        int high = (timeouts[k] + 1) * env.tick + 40;
+        int gap = int'(f.start - previous);
+        env.check(gap >= low && gap <= high, $sformatf(
+                  "connection %0d frame %0d in SYN-SENT %0d cycles after the previous, expected %0d to %0d",
+                  c, syns + resets, gap, low, high));
+        k++;
+      end
+      previous = f.start;
+    end
+    env.check(syns == 4, $sformatf("connection %0d: %0d SYNs, expected the first and 3 retries",
+                                   c, syns));
+    env.check(resets == 1, $sformatf("connection %0d: %0d RSTs at the retry limit", c, resets));
+  endtask
+
+  // 17 events with nobody reading the queue: the last is lost and flagged
+  task event_overflow(int c);
+    int unsigned head;
+    int unsigned value;
+    env.poll_events = 1'b0;
+    repeat (600) @(posedge env.ctl.clk);
+    env.reg_expect(RegEvtHead, 0, 32'h8000_0000, " (event queue empty)");
+    venue_mute(c, 1);
+    for (int i = 0; i <= EvqDepth; i++) begin
+      env.open(c);
+      env.abort(c);
+      if (i == EvqDepth - 1) begin
+        env.reg_expect(RegStatus, 0, 32'h1, " (16 events queued)");
+        repeat (3) @(posedge env.ctl.clk);
+        env.check(env.ctl.irq === 1'b1, "irq with events queued and enabled");
+      end
+    end
+    env.tracked[c] = 1'b0;
+    venue_mute(c, 0);
+
+    env.reg_expect(RegStatus, 1, 32'h1, " (overflow after 17 events)");
+    env.reg_write(RegStatus, 0);
+    env.reg_expect(RegStatus, 1, 32'h1, " (overflow after writing 0)");
+    env.reg_write(RegIrqEnable, 32'h2);
+    repeat (3) @(posedge env.ctl.clk);
+    env.check(env.ctl.irq === 1'b1, "irq with the overflow enabled");
+    env.reg_write(RegIrqEnable, 32'h0);
+    repeat (3) @(posedge env.ctl.clk);
+    env.check(env.ctl.irq === 1'b0, "irq low with nothing enabled");
+    env.reg_write(RegIrqEnable, 32'h2);
+    env.reg_write(RegStatus, 1);
+    env.reg_expect(RegStatus, 0, 32'h1, " (overflow cleared)");
+    repeat (3) @(posedge env.ctl.clk);
+    env.check(env.ctl.irq === 1'b0, "irq low once the overflow is cleared");
+
+    // 16 CLOSED events in order, the 17th lost
+    for (int i = 0; i < EvqDepth; i++) begin
+      env.reg_read(RegEvtHead, head);
+      env.reg_read(RegEvtValue, value);
+      env.check(head[31] && head[27:24] == EvtClosed && head[18:16] == 3'(c) &&
+                head[3:0] == CloseHostAbort && value == env.iss[c] + 1, $sformatf(
+                "event %0d: head 0x%08x value 0x%08x, expected CLOSED of %0d by ABORT at 0x%08x",
+                i, head, value, c, env.iss[c] + 1));
+      env.reg_write(RegEvtPop, 0);
+    end
+    env.reg_expect(RegEvtHead, 0, 32'h8000_0000, " (the 17th event lost)");
+    env.reg_write(RegEvtPop, 0);
+    env.reg_write(RegIrqEnable, 32'h1);
+    repeat (3) @(posedge env.ctl.clk);
+    env.check(env.ctl.irq === 1'b0, "irq low with the queue empty");
+    env.poll_events = 1'b1;
   endtask
 
   // bit flips in send buffer words about to be resent
@@ -343,7 +522,54 @@ class btw_tcp_tb_tests;
     env.tracked[1] = 1'b0;
     env.counter(CntBufUncorr, value);
     env.check(value == 1, $sformatf("BUF_UNCORR %0d after a double flip", value));
+    deferred_double_flip(2);
     env.final_checks();
+  endtask
+
+  // a double flip in deferred data, met by the resend that would first send it
+  task deferred_double_flip(int c);
+    btw_tcp_tb_frame ack = new();
+    byte unsigned none[$];
+    int unsigned sch;
+    int unsigned value;
+    int first;
+    int word;
+    int lane;
+    env.connect(c);
+    env.send_msg(c, 64);
+    env.drain();
+    env.set_venue_window(c, 0);
+    ack.build(env.venue_mac(c), env.engine_mac(c), env.tag_enable[c], 100 + c, VenueIpBase + c,
+              EngineIp, VenuePortBase + c, EnginePortBase + c, env.venue_iss[c] + 1,
+              env.sent_end[c], 8'h10, 0, none);
+    ack.conn = c;
+    env.rx.push(ack);
+    repeat (200) @(posedge env.ctl.clk);
+    env.conn_read(c, ConnSndSch, sch);
+    env.check(sch == tcpm_nxt(c), $sformatf("SND_SCH 0x%08x before the deferred data", sch));
+    env.set_takes(c, TcpmTakesRace);
+    for (int i = 0; i < 3; i++) env.send_msg(c, 100);
+    env.wait_app();
+    repeat (4) @(posedge env.ctl.clk);
+    @(negedge env.ctl.clk);
+    first = env.frames.size();
+    word = buffer_word(c, sch);
+    lane = int'(sch & 15);
+    env.sndbuf.flip(word, 8 * lane + rng.below(8));
+    env.sndbuf.flip(word, 8 * ((lane + 1) % 16) + rng.below(8));
+    env.set_venue_window(c, 65535);
+    env.expect_closed(c, CloseBufError, 100000);
+    env.tracked[c] = 1'b0;
+    env.counter(CntBufUncorr, value);
+    env.check(value == 2, $sformatf("BUF_UNCORR %0d after a flip in deferred data", value));
+    for (int i = first; i < env.frames.size(); i++)
+      env.check(env.frames[i].conn != c || env.frames[i].error || env.frames[i].length == 0 ||
+                seq_lt(env.frames[i].seq + env.frames[i].length - 1, sch), $sformatf(
+                "good frame of connection %0d at 0x%08x with %0d bytes of the broken deferred data",
+                c, env.frames[i].seq, env.frames[i].length));
+    env.check(venue_stream_len(c) == int'(sch - env.iss[c] - 1), $sformatf(
+              "venue stream of connection %0d: %0d bytes, deferred data began at byte %0d", c,
+              venue_stream_len(c), sch - env.iss[c] - 1));
   endtask
 
   // a reset in mid-traffic on four connections, then traffic again
