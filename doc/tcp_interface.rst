@@ -574,7 +574,9 @@ A frame carrying it ends with the error flag, or its slot is freed before it
 starts. The final NXT is fixed at that point. When the engine takes the
 request in the cycle in which a message's ending beat moves, the order is
 free: the message either commits and is covered by the final NXT, or is
-rejected. When a connection enters CLOSED, its data frames that have not
+rejected. A held message whose connection stops taking messages in the cycle
+of its holding last beat is rejected, because its decision beat follows. When
+a connection enters CLOSED, its data frames that have not
 started are dropped, and a frame already on the wire is completed. The FIN carries it as its
 sequence number and goes only when MAX has reached it, so no committed byte
 follows the FIN or is lost behind it.
@@ -598,8 +600,10 @@ In every state but CLOSED and SYN-SENT, a segment is handled in this order:
 
 1. RST: valid when its sequence number equals RCV.NXT; the connection goes to
    CLOSED with reason ``RST_IN``. Any other RST is dropped (``RX_DROP_SEQ``).
-2. SYN: answered with a pure ACK and otherwise ignored.
-3. A segment without ACK is dropped.
+2. SYN: answered with a pure ACK and otherwise ignored, so its payload and
+   FIN are not taken.
+3. A segment without ACK is dropped without an answer. It counts
+   ``RX_FRAMES`` and no drop counter.
 4. ACK: an acknowledgement number above what has been sent (MAX, and the FIN
    once sent) is answered with a pure ACK and its ACK field and window are
    ignored, while its payload and FIN are taken as usual. One above UNA
