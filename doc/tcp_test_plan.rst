@@ -129,10 +129,15 @@ printed at the end of the run (``figure NAME max N``).
      - 0
      - ``b2b_rx``
    * - third duplicate ACK's verdict to the first beat of the resend frame,
-       wire idle, also under full-rate message writes
+       no other frame between, with the wire otherwise idle
      - ``fast_retransmit``
      - 96 cycles
-     - ``fast_retrans``, ``t1_fast_path``, ``faults``, ``full_rate``
+     - ``fast_retrans``, ``t1_fast_path``, ``faults``
+   * - the same, while messages are written at full rate to a connection
+       whose window is closed
+     - ``fast_retransmit_writes``
+     - 96 cycles
+     - ``fast_retrans``, ``t1_fast_path``
 
 Cover points
 ------------
@@ -421,8 +426,12 @@ Top-level tests
      - At least 400 back-to-back 64-byte frames from the venue with ``m_rx``
        ready: no drop counter may move.
    * - ``fast_retrans``
-     - 600 messages on two connections with the venue losing segments, so
-       the fast retransmit figure is measured under full-rate message writes.
+     - Four rounds of 512-byte messages on one connection with the first
+       of each round lost, so each third duplicate ACK asks for a 512-byte
+       resend on an idle wire, then four more rounds while 512-byte messages
+       are written back to back to a second connection whose window is
+       closed. Resends with another frame between are reported but are not
+       the figure.
    * - ``figures``
      - 60 messages one at a time on an idle wire, half of them held, for the
        three message figures.

@@ -10,6 +10,10 @@ message. The block runs on one clock at 390.625 MHz and targets ASAP7.
 This is release 1.0: every feature of the specification in both builds, with
 the sign-off runs of the results below.
 
+The repository also holds the first companion block, the order-entry TCP
+engine `btw_tcp_top`, which the hedging engine's order egress can drive
+directly. It is described in its own section below.
+
 ```
  MAC A rx --> btw_rx_parse (A) --+                  +--> btw_opt_tbl (lookup, scrub)
                                  +--> btw_seq_win --+
@@ -79,13 +83,13 @@ and has its test.
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | the design (`btw.f`), bound checkers (`btw_chk.f`), macro models (`macros/btw_macros.f`) |
-| `dv/` | unit testbenches (`dv/unit`), the top-level testbench (`dv/tb`), the C reference model (`dv/model`), frame sets (`dv/tests/cases`) |
-| `doc/` | specification, design review, protocol models, test plan with its cover points |
-| `model/` | Murphi models of the feed protocol, the window pipeline and the window's parking and replay |
+| `rtl/` | the design (`btw.f`), bound checkers (`btw_chk.f`), macro models (`macros/btw_macros.f`); the TCP engine in `rtl/tcp` (`btw_tcp.f`, `btw_tcp_chk.f`); cells shared by both blocks in `rtl/common` |
+| `dv/` | unit testbenches (`dv/unit`), the top-level testbench (`dv/tb`), the C reference model (`dv/model`), frame sets (`dv/tests/cases`); the TCP engine's unit benches, top-level bench, reference model and venue model in `dv/tcp` |
+| `doc/` | specifications, design review, protocol models, test plans with their cover points |
+| `model/` | Murphi models of the feed protocol, the window pipeline, the window's parking and replay, and the TCP engine's send side |
 | `syn/` | constraints and layout settings |
 | `tools/` | the commands of the simulator, synthesis, layout and equivalence tools ([tools/README.rst](tools/README.rst)) |
-| `sw/` | the C register header |
+| `sw/` | the C register headers |
 
 ## Running
 
@@ -93,9 +97,9 @@ The test command is `make lint test elab`. `.ci/run` runs it in the same make ca
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | unit tests and the top-level regression in both simulators |
-| `make elab` | the synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on both builds and on the TCP engine |
+| `make test` | unit tests and the top-level regressions of both blocks in both simulators |
+| `make elab` | the synthesis front end on both builds and on the TCP engine: no latch, loop, undriven or multiply driven net |
 | `make coverage` | line, branch and cover-point coverage of the unit and top-level tests |
 | `make formal` | the formal proofs |
 | `make mutants` | every row of the mutant table against its test |
