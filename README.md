@@ -197,3 +197,110 @@ None of the rows below corrupts data, loses or duplicates a record, or hangs.
 | The window's formal apply property has no exemption for a live fill that passes the other line's decided rollback, which the specification allows. It holds at its depth of 12 cycles, and a deeper run could report such a case. | The simulation checker has the exemption and runs in every window and top-level test. |
 | The reference model returns no error flags from `OPT_READ`, so no top-level test reads a damaged option entry through `OPT_READ`. | The flags are checked in the position unit's bench only. |
 | That a kill drops queued `ARM` commands and that an `ARM` stopped by a kill completes as rejected is checked in `unit-ctrl` only. | The reference model executes each command when it is written and has no command queue. |
+
+## Order-entry TCP engine
+
+`btw_tcp_top` carries order messages from an application to a trading venue
+over TCP on one 25GBASE-R MAC and delivers the venue's byte stream back. It is
+a block of its own, with its own top level, file lists (`rtl/btw_tcp.f`,
+`rtl/btw_tcp_chk.f`), specification
+([doc/tcp_interface.rst](doc/tcp_interface.rst)), test plan
+([doc/tcp_test_plan.rst](doc/tcp_test_plan.rst)), register header
+([sw/btw_tcp_regs.h](sw/btw_tcp_regs.h)), reference model and testbench
+(`dv/tcp`). It shares only `rtl/common` with the hedging engine, whose order
+egress drives its message port unchanged (`tdest` tied to the hedge venue's
+connection, `tuser[1]` low).
+
+```
+ app messages --> btw_tcp_msg_in --+--> btw_tcp_sndbuf (8 x 8 KiB, SECDED) --+
+ (s_msg)          (grammar, NXT,   |                                         | resend reads
+                   payload sum)    +----------> btw_tcp_tx <-----------------+
+ message status <--+                            (two payload slots, scheduler,
+                                                 frame builder, checksums) --> MAC tx
+                          btw_tcp_conn <-------- classified segments
+                          (states, UNA, window,
+                           timers)      --------> resend and control frame requests
+ MAC rx --> btw_tcp_rx (parse, match, checksums, RCV.NXT) --> app rx stream (m_rx)
+ host AXI4-Lite <--> btw_tcp_ctrl (configuration, commands, counters, events)
+```
+
+### Features
+
+- 8 client connections over IPv4 with an optional 802.1Q tag each, the nine
+  TCP states, OPEN, CLOSE and ABORT, and MSS sent in the SYN and taken from the
+  SYN-ACK.
+- A message grammar with three endings (commit, hold for a decision beat,
+  abort), so a message goes on the wire before the application decides. An
+  aborted message's frame ends with the MAC error flag and uses no sequence
+  space.
+- A fast path that starts a message's frame within 4 cycles of its last beat,
+  and stretches a frame whose decision is late up to a configured length.
+- A 64 KiB send buffer with SECDED in 16-byte words, written in even and read
+  in odd cycles, from which deferred data, retransmissions and window probes
+  are resent.
+- Retransmission timeout with backoff and a retry limit, fast retransmit after
+  three duplicate ACKs with recovery, zero-window probes, the RFC 793 window
+  update rule.
+- Cut-through delivery of in-order received data into a 2 KiB `m_rx` FIFO,
+  with a discard flag for a failed verdict and a lone discard beat after
+  every reset.
+- Limits of the design, written as such in the specification: no congestion
+  control, no window scaling, timestamps or SACK, and out-of-order segments
+  dropped.
+
+### Running
+
+| Target | What it does |
+| --- | --- |
+| `make lint-verilator-tcp lint-slang-tcp` | lint of the block and its checkers (part of `make lint`) |
+| `make elab-tcp` | the synthesis front end on the block (part of `make elab`) |
+| `make tcp-regress` | every top-level test in both simulators, with the model and venue self-tests (part of `make test`) |
+| `make tcp-tb-run-sim TEST=name`, `make tcp-tb-run-vl TEST=name` | one top-level test |
+| `make unit-tcp-msg_in` (and `-sndbuf`, `-tx`, `-rx`, `-conn`, `-ctrl`) | the unit benches (part of `make test`) |
+| `make coverage-tcp` | line, branch and cover point coverage of the block (part of `make coverage`) |
+| `make synth-tcp` | synthesis and timing of the block (outside CI) |
+
+### Measured results
+
+The TCP engine is new in this repository and has not been released. Each
+figure names the `make` target that measured it; the figures are the
+specification's, measured on every message or event that they apply to.
+
+| Figure | Target | Measured | `make` target |
+| --- | --- | --- | --- |
+| committing last beat to the frame's first beat, MAC ready, window open, nothing ahead | at most 4 cycles | 4 cycles (maximum over every such message of 22 top-level tests, both simulators, seed 1) | `tcp-regress` |
+| holding last beat to the frame's first beat, same conditions | at most 4 cycles | 4 cycles (`figures`, `spec`, `len_512_513` and others) | `tcp-regress` |
+| decision beat to the last beat of a stretching frame | at most 2 cycles | 2 cycles (`figures`, `spec`) | `tcp-regress` |
+| back-to-back committed 64-byte messages on one connection, MAC always ready | each sent once, at most 1 idle cycle | each sent once, 0 idle cycles (`b2b_tx`, `t1_fast_path`) | `tcp-regress` |
+| back-to-back 64-byte received frames, `m_rx` ready | none dropped | none dropped (`b2b_rx`) | `tcp-regress` |
+| third duplicate ACK's tlast to the resend's first beat, no other frame between | at most 96 cycles | 81 cycles with the wire idle and 81 under full-rate writes to a connection with a closed window (512-byte resends; `fast_retrans`, `t1_fast_path`, `faults`) | `tcp-regress` |
+| top-level regression | every test passes | 56 passed, 0 failed (27 tests in each simulator at seed 1, and the model and venue self-tests), none listed as a known issue | `tcp-regress` |
+| unit benches | every bench passes | all six passed in both simulators (`unit-tcp-tx` at seeds 1 to 4) | `unit-tcp-*` |
+| line and branch coverage | 90% each | 99.2% lines, 97.8% branches; lowest unit the connection unit, 97.6% and 96.2% | `coverage-tcp` |
+| cover points of the test plan | every one hit or listed | 65 of 65 hit | `coverage-tcp` |
+| formal proofs | all proved | the m_rx FIFO (k-induction), the round-robin arbiter, the payload slot manager and the send buffer's write and read cycles (abc pdr), all unbounded, each under 15 s | `formal` |
+| mutants | every one killed or proved equivalent, at most two waived | 29 of the block's 30 rows killed by their unit benches; M91 waived (see the known issues); three rows that did not build were replaced by later draws | `mutants` |
+| send-side protocol model | no error | 34,276 states, no error; five faulted copies (T1, T2, T3 and two of SCH's fall back) each give a counterexample | `model` |
+| setup slack after synthesis | at least 0 | +1.3 ps by the layout estimate (99,712 cells, 22,207 registers, 42,299 um2); the synthesis trades spare time for area, and reports about 630 ps to spare for a build for speed | `synth-tcp` |
+
+The worst paths before the synthesis repaired them, both since repaired to
+the figure above, run from the receive parser's beat valid into its IPv4
+header sum (`u_rx.u_parse.p_valid` to `u_rx.u_parse.ip_acc`, -302 ps) and
+from `s_msg_tdest` into the transmit unit's window room per slot
+(`u_tx.u_slots.room`, -239 ps).
+
+### Known issues
+
+None of the rows below corrupts data, loses or duplicates a byte, or hangs.
+
+| Issue | Reason |
+| --- | --- |
+| A fast retransmit waits behind frames already on the wire or ahead of it by the scheduling rule, so with other traffic it takes longer than 96 cycles (up to 142 cycles behind 3 frames in `faults`, and up to 182 cycles behind another connection's 512-byte retransmission). | The frame cannot start before its whole payload is read for the checksum, and the send buffer serves one resend at a time. The 96-cycle figure holds with no other frame between, as the specification defines it. |
+| The scheduling bound (two frames of other kinds) and the order of one connection's frames are checked in the transmit unit's bench only. | No bound checker asserts them at the top level. |
+| The slot manager's proof assumes that the frame path drops a held message only while its frame is stretching. | The assumption is asserted in simulation by the slot checker, and held in every run. |
+| The send-side protocol model covers one connection and leaves out timers, probes, window updates, ABORT, moves to CLOSED and send buffer errors. | A second connection and these features were not modelled. The simulation tests cover them. |
+| The TCP engine has no layout, equivalence or netlist run. Its synthesis met the clock by 1.3 ps at the layout estimate. | Only synthesis and timing of the block were run (`synth-tcp`). |
+| The cover module of the TCP bench reaches unit internals by name, and the coverage exclusions of functions' return arms name line numbers. | A rename or an edit of those lines breaks the coverage build or leaves an exclusion on the wrong line until it is updated. |
+| Mutant M91 is waived. | It changes only the reset value of `ctl.sent_conn`, which is defined only with `ctl.sent` and read by no unit. |
+| The directed cases of `rx_drops`, `lifecycle`, `endings`, `t3_close_race` and `bitflip` ran at seed 1 only. | The regression runs every test at seed 1. |
+| No system test yet runs the hedging engine's egress into the TCP engine. | The two blocks are tested at their own ports. |
