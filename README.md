@@ -281,13 +281,14 @@ specification's, measured on every message or event that they apply to.
 | formal proofs | all proved | the m_rx FIFO (k-induction), the round-robin arbiter, the payload slot manager and the send buffer's write and read cycles (abc pdr), all unbounded, each under 15 s | `formal` |
 | mutants | every one killed or proved equivalent, at most two waived | 29 of the block's 30 rows killed by their unit benches; M91 waived (see the known issues); three rows that did not build were replaced by later draws | `mutants` |
 | send-side protocol model | no error | 34,276 states, no error; five faulted copies (T1, T2, T3 and two of SCH's fall back) each give a counterexample | `model` |
-| setup slack after synthesis | at least 0 | +1.3 ps by the layout estimate (99,712 cells, 22,207 registers, 42,299 um2); the synthesis trades spare time for area, and reports about 630 ps to spare for a build for speed | `synth-tcp` |
+| setup slack after synthesis | at least 0 | +28.1 ps by the layout estimate at 0709e6a (101,454 cells, 22,747 registers, 42,605 um2); the synthesis trades spare time for area, and reports about 636 ps to spare for a build for speed | `synth-tcp` |
 
-The worst paths before the synthesis repaired them, both since repaired to
-the figure above, run from the receive parser's beat valid into its IPv4
-header sum (`u_rx.u_parse.p_valid` to `u_rx.u_parse.ip_acc`, -302 ps) and
-from `s_msg_tdest` into the transmit unit's window room per slot
-(`u_tx.u_slots.room`, -239 ps).
+After repair the latest path runs inside the receive parser, from its tag
+flag to its header gap count (`u_rx.u_parse.tag_q` to
+`u_rx.u_parse.gap_small`). Before repair the worst endpoints were the
+transmit unit's window room per slot, reached from `s_msg_tdest`
+(`u_tx.u_slots.room`, -191.6 ps), which the repair closed without an RTL
+change.
 
 ### Known issues
 
@@ -299,7 +300,7 @@ None of the rows below corrupts data, loses or duplicates a byte, or hangs.
 | The scheduling bound (two frames of other kinds) and the order of one connection's frames are checked in the transmit unit's bench only. | No bound checker asserts them at the top level. |
 | The slot manager's proof assumes that the frame path drops a held message only while its frame is stretching. | The assumption is asserted in simulation by the slot checker, and held in every run. |
 | The send-side protocol model covers one connection and leaves out timers, probes, window updates, ABORT, moves to CLOSED and send buffer errors. | A second connection and these features were not modelled. The simulation tests cover them. |
-| The TCP engine has no layout, equivalence or netlist run. Its synthesis met the clock by 1.3 ps at the layout estimate. | Only synthesis and timing of the block were run (`synth-tcp`). |
+| The TCP engine has no layout, equivalence or netlist run. Its synthesis met the clock by 28.1 ps at the layout estimate. | Only synthesis and timing of the block were run (`synth-tcp`). |
 | The cover module of the TCP bench reaches unit internals by name, and the coverage exclusions of functions' return arms name line numbers. | A rename or an edit of those lines breaks the coverage build or leaves an exclusion on the wrong line until it is updated. |
 | Mutant M91 is waived. | It changes only the reset value of `ctl.sent_conn`, which is defined only with `ctl.sent` and read by no unit. |
 | The directed cases of `rx_drops`, `lifecycle`, `endings`, `t3_close_race` and `bitflip` ran at seed 1 only. | The regression runs every test at seed 1. |
