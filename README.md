@@ -268,9 +268,9 @@ specification's, measured on every message or event that they apply to.
 
 | Figure | Target | Measured | `make` target |
 | --- | --- | --- | --- |
-| committing last beat to the frame's first beat, MAC ready, window open, nothing ahead | at most 4 cycles | 4 cycles (maximum over every such message of 22 top-level tests, both simulators, seed 1) | `tcp-regress` |
-| holding last beat to the frame's first beat, same conditions | at most 4 cycles | 4 cycles (`figures`, `spec`, `len_512_513` and others) | `tcp-regress` |
-| decision beat to the last beat of a stretching frame | at most 2 cycles | 2 cycles (`figures`, `spec`) | `tcp-regress` |
+| committing last beat to the frame's first beat, MAC ready, window open, nothing ahead | at most 4 cycles | 4 cycles (maximum over every such message of 22 top-level tests, both simulators, seed 1, at df43a67) | `tcp-regress` |
+| holding last beat to the frame's first beat, same conditions | at most 4 cycles | 4 cycles (8 tests, among them `figures`, `spec` and `len_512_513`) | `tcp-regress` |
+| decision beat to the last beat of a stretching frame | at most 2 cycles | 2 cycles (`figures`, `spec`, `reset_mid`) | `tcp-regress` |
 | back-to-back committed 64-byte messages on one connection, MAC always ready | each sent once, at most 1 idle cycle | each sent once, 0 idle cycles (`b2b_tx`, `t1_fast_path`) | `tcp-regress` |
 | back-to-back 64-byte received frames, `m_rx` ready | none dropped | none dropped (`b2b_rx`) | `tcp-regress` |
 | third duplicate ACK's tlast to the resend's first beat, no other frame between | at most 96 cycles | 81 cycles with the wire idle and 81 under full-rate writes to a connection with a closed window (512-byte resends; `fast_retrans`, `t1_fast_path`, `faults`) | `tcp-regress` |
