@@ -274,9 +274,10 @@ specification's, measured on every message or event that they apply to.
 | back-to-back committed 64-byte messages on one connection, MAC always ready | each sent once, at most 1 idle cycle | each sent once, 0 idle cycles (`b2b_tx`, `t1_fast_path`) | `tcp-regress` |
 | back-to-back 64-byte received frames, `m_rx` ready | none dropped | none dropped (`b2b_rx`) | `tcp-regress` |
 | third duplicate ACK's tlast to the resend's first beat, no other frame between | at most 96 cycles | 81 cycles with the wire idle and 81 under full-rate writes to a connection with a closed window (512-byte resends; `fast_retrans`, `t1_fast_path`, `faults`) | `tcp-regress` |
+| continuous integration | about half an hour | 1,706 s (28 minutes) on a clean clone of 0709e6a with an empty HOME on 8 cores, every check of both blocks passed, a synthesis run beside it for its first minutes | `.ci/run` |
 | top-level regression | every test passes | 56 passed, 0 failed (27 tests in each simulator at seed 1, and the model and venue self-tests), none listed as a known issue | `tcp-regress` |
 | unit benches | every bench passes | all six passed in both simulators (`unit-tcp-tx` at seeds 1 to 4) | `unit-tcp-*` |
-| line and branch coverage | 90% each | 99.2% lines, 97.8% branches; lowest unit the connection unit, 97.6% and 96.2% | `coverage-tcp` |
+| line and branch coverage | 90% each | 99.5% lines (737 of 741), 98.1% branches (671 of 684) at 0709e6a; lowest unit the receive unit, 98.8% and 95.9% | `coverage-tcp` |
 | cover points of the test plan | every one hit or listed | 65 of 65 hit | `coverage-tcp` |
 | formal proofs | all proved | the m_rx FIFO (k-induction), the round-robin arbiter, the payload slot manager and the send buffer's write and read cycles (abc pdr), all unbounded, each under 15 s | `formal` |
 | mutants | every one killed or proved equivalent, at most two waived | 29 of the block's 30 rows killed by their unit benches; M91 waived (see the known issues); three rows that did not build were replaced by later draws | `mutants` |
