@@ -23,6 +23,15 @@ BUILDS := default slim
 PARAMS_default := -GLineBEnable=1 -GCoalesce=1
 PARAMS_slim := -GLineBEnable=0 -GCoalesce=0
 
+# lint and elab run on both builds of the hedging engine and on the TCP engine
+CHECKED := $(BUILDS) tcp
+$(foreach b,$(BUILDS),$(eval TOP_$(b) := btw_top)$(eval RTL_F_$(b) := $(RTL_F))\
+	$(eval CHK_F_$(b) := $(CHK_F))$(eval LINT_VLT_$(b) := rtl/lint.vlt))
+TOP_tcp := btw_tcp_top
+RTL_F_tcp := $(TCP_RTL_F)
+CHK_F_tcp := $(TCP_CHK_F)
+LINT_VLT_tcp := rtl/tcp/lint.vlt
+
 # Unit models are built as unoptimized C++ in one file per class, the form the
 # mutant runner builds. That compiles several times faster than split or
 # optimized C++, the unit runs are short, and a mutant's build finds the
@@ -36,8 +45,7 @@ TCP_UNIT_TESTS := unit-tcp-msg_in unit-tcp-sndbuf unit-tcp-tx unit-tcp-rx unit-t
 	unit-tcp-ctrl
 
 .PHONY: all signoff lint test elab model synth pnr check-tools clean \
-	$(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) \
-	lint-verilator-tcp lint-slang-tcp elab-tcp
+	$(CHECKED:%=lint-verilator-%) $(CHECKED:%=lint-slang-%) $(CHECKED:%=elab-%)
 
 all: lint test elab
 
@@ -50,44 +58,28 @@ check-tools:
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
-# lint: every build, RTL and bound checkers, warnings are errors
-lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) lint-verilator-tcp lint-slang-tcp
+# lint: every build of each block, RTL and bound checkers, warnings are errors
+lint: $(CHECKED:%=lint-verilator-%) $(CHECKED:%=lint-slang-%)
 
-$(BUILDS:%=lint-verilator-%): lint-verilator-%:
-	verilator --lint-only -Wall rtl/lint.vlt -f $(MACROS_F) -f $(RTL_F) -f $(CHK_F) \
-		--top-module btw_top $(PARAMS_$*)
+$(CHECKED:%=lint-verilator-%): lint-verilator-%:
+	verilator --lint-only -Wall $(LINT_VLT_$*) -f $(MACROS_F) -f $(RTL_F_$*) -f $(CHK_F_$*) \
+		--top-module $(TOP_$*) $(PARAMS_$*)
 
 # width casts stay where a parameter makes them useless in only one build
-$(BUILDS:%=lint-slang-%): lint-slang-%:
+$(CHECKED:%=lint-slang-%): lint-slang-%:
 	slang --quiet -Wextra -Wno-useless-cast -Werror \
-		-f $(MACROS_F) -f $(RTL_F) -f $(CHK_F) --top btw_top $(PARAMS_$*)
-
-lint-verilator-tcp:
-	verilator --lint-only -Wall rtl/tcp/lint.vlt -f $(MACROS_F) -f $(TCP_RTL_F) -f $(TCP_CHK_F) \
-		--top-module btw_tcp_top
-
-lint-slang-tcp:
-	slang --quiet -Wextra -Wno-useless-cast -Werror \
-		-f $(MACROS_F) -f $(TCP_RTL_F) -f $(TCP_CHK_F) --top btw_tcp_top
+		-f $(MACROS_F) -f $(RTL_F_$*) -f $(CHK_F_$*) --top $(TOP_$*) $(PARAMS_$*)
 
 # elab: the synthesis front end refuses latches, loops, undriven and multiply driven nets
-elab: $(BUILDS:%=elab-%) elab-tcp
+elab: $(CHECKED:%=elab-%)
 
-$(BUILDS:%=elab-%): elab-%:
+$(CHECKED:%=elab-%): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab-$*
-	$(ELAB_LINT) --top btw_top $(PARAMS_$*) \
+	$(ELAB_LINT) --top $(TOP_$*) $(PARAMS_$*) \
 		$(foreach f,$(shell grep -v '^#' $(MACROS_F)),--ours $(f)) \
-		-f $(RTL_F) > $(BUILD_DIR)/elab-$*/elab.log 2>&1 \
+		-f $(RTL_F_$*) > $(BUILD_DIR)/elab-$*/elab.log 2>&1 \
 		|| { cat $(BUILD_DIR)/elab-$*/elab.log; exit 1; }
 	@echo "elab-$*: passed"
-
-elab-tcp:
-	@mkdir -p $(BUILD_DIR)/elab-tcp
-	$(ELAB_LINT) --top btw_tcp_top \
-		$(foreach f,$(shell grep -v '^#' $(MACROS_F)),--ours $(f)) \
-		-f $(TCP_RTL_F) > $(BUILD_DIR)/elab-tcp/elab.log 2>&1 \
-		|| { cat $(BUILD_DIR)/elab-tcp/elab.log; exit 1; }
-	@echo "elab-tcp: passed"
 
 # test: the top-level regressions of both blocks in both simulators, and the
 # unit tests; the regressions are named first because make -j starts
